@@ -1,0 +1,120 @@
+// Register-driven configuration, status and event records shared by every unit.
+package bnt_cfg_pkg;
+
+  import bnt_pkg::*;
+
+  localparam int NUM_MCAST = 4;
+
+  typedef struct packed {
+    logic             valid;
+    logic [MAC_W-1:0] mac;
+  } mcast_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // CONFIGURATION (registers to units)
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    // mode, applied by the forwarding engine through its sequenced transition
+    mode_e                   mode;
+    logic [2:0]              net_id;
+    logic                    lan_b;  // this RedBox serves LAN B
+    logic                    mode_write;  // one-cycle strobe on a MODE write
+    logic [MAC_W-1:0]        own_mac;
+    // ports
+    logic [NUM_EGRESS-1:0]   port_en;  // A, B, C
+    speed_e                  speed_a;
+    speed_e                  speed_b;
+    // address filter
+    logic                    promisc;
+    logic                    all_multi;
+    mcast_entry_t [NUM_MCAST-1:0] mcast;
+    // buffer
+    logic [QLIM_W-1:0]       queue_frame_limit;
+    logic [QLIM_W-1:0]       port_cell_limit;
+    logic [PCP_W-1:0]        default_pcp;
+    // duplicate table
+    logic [DUP_AGE_W-1:0]    forget_ticks;
+    logic [23:0]             tick_cycles;
+    // time base
+    logic [ADDEND_INT_W-1:0] addend_int;
+    logic [ADDEND_FRAC_W-1:0] addend_frac;
+    logic                    tb_step;  // strobe, sets time of day to tb_set
+    tod_t                    tb_set;
+    logic                    tb_slew;  // strobe, starts a slew of tb_slew_ns
+    logic signed [31:0]      tb_slew_ns;
+    logic [15:0]             tb_slew_rate;  // 2^-16 ns per cycle
+    logic                    pps_en;
+    logic                    sample_en;
+    logic [NS_W-1:0]         pulse_width_ns;
+    logic [NS_W-1:0]         sample_period_ns;
+    logic [31:0]             sample_period_frac;
+    // PHY latencies, 2^-16 ns
+    logic [31:0]             rx_lat_a;
+    logic [31:0]             tx_lat_a;
+    logic [31:0]             rx_lat_b;
+    logic [31:0]             tx_lat_b;
+  } cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // STATUS (units to registers)
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                  mode_busy;
+    logic                  mode_done;  // strobe at the end of a transition
+    mode_e                 mode_active;
+    logic [NUM_RING-1:0]   link_up;  // synchronized i_a_link_up, i_b_link_up
+    logic                  reboot_hold;  // own sequence numbers held after core reset
+  } status_t;
+
+  // ---------------------------------------------------------------------------
+  // COUNTER EVENTS
+  // ---------------------------------------------------------------------------
+  // One strobe per counter; each strobe has exactly one driving unit.
+  typedef struct packed {
+    logic tx_bad;  // copy sent with a bad FCS or tx_er, or truncated to the interlink
+    logic tx_tail_drop;  // queue or port limit refused a copy
+    logic tx_underrun;
+    logic tx_frames;  // copies sent
+    logic rx_adm_drop;  // no free cells at admission
+    logic rx_own_drop;  // own frame returned from the ring
+    logic rx_wrong_lan;
+    logic rx_lsdu_err;  // HSR LSDU size mismatch
+    logic rx_ts_mismatch;  // SFD pairing mismatch
+    logic rx_trunc;
+    logic rx_oversize;
+    logic rx_runt;
+    logic rx_align_err;
+    logic rx_err;
+    logic rx_fcs_err;
+    logic rx_good;
+  } port_ev_t;
+
+  localparam int PORT_CNT = $bits(port_ev_t);  // 16 counters per port
+
+  typedef struct packed {
+    logic untagged_rx;  // untagged frame on a ring port in an HSR mode
+    logic mode_drop;  // frame dropped while a mode transition ran
+    logic dup_deliv_discard;  // delivery suppressed as duplicate
+    logic dup_fwd_discard;  // forwarding suppressed as duplicate
+  } global_ev_t;
+
+  localparam int GLOBAL_CNT = $bits(global_ev_t);
+
+  typedef struct packed {
+    global_ev_t                  glb;
+    port_ev_t [NUM_EGRESS-1:0]   port;  // index 0 A, 1 B, 2 C
+  } stat_ev_t;
+
+  // ---------------------------------------------------------------------------
+  // INTERRUPTS
+  // ---------------------------------------------------------------------------
+  localparam int IRQ_W = 7;
+  localparam int IRQ_MODE_DONE = 0;
+  localparam int IRQ_LINK_A = 1;
+  localparam int IRQ_LINK_B = 2;
+  localparam int IRQ_ADM_DROP = 3;
+  localparam int IRQ_UNDERRUN = 4;
+  localparam int IRQ_TS_MISMATCH = 5;
+  localparam int IRQ_RX_ERROR = 6;
+
+endpackage
