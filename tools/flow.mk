@@ -1,0 +1,50 @@
+# Commands of the simulator (Poppy) and the synthesis tool (gatesyn), included by
+# the top Makefile. Nothing outside tools/ names them.
+
+SIM      ?= poppy
+SYNTH    ?= gatesyn
+TESTLIST := dv/tests/tests.list
+TESTS    := $(shell awk '!/^[[:space:]]*\#/ && NF {print $$1}' $(TESTLIST) 2>/dev/null)
+
+SIM_CACHE := $(BUILD)/sim-cache
+
+.PHONY: test elab $(addprefix test-,$(TESTS))
+
+# ---------------------------------------------------------------------------
+# SIMULATION
+# ---------------------------------------------------------------------------
+# tests.list columns: name top seed expect [plusargs..]; expect is "pass", or
+# "known" for a listed known issue, which runs and is reported but does not fail.
+test:
+	@rm -rf $(BUILD)/test; mkdir -p $(BUILD)/test
+	@test -s $(TESTLIST) || { echo "no test list $(TESTLIST)"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TESTS)) || true
+	@python3 dv/scripts/summarize.py $(BUILD)/test $(TESTLIST)
+
+test-%:
+	@set -- $$(awk -v n=$* '$$1 == n' $(TESTLIST)); \
+	name=$$1; top=$$2; seed=$$3; expect=$$4; shift 4; \
+	out=$(BUILD)/test/$$name; mkdir -p $$out; \
+	case $$top in \
+	  tb_bqm) files="-f $(MACROS_F) -f rtl/bqm.f -f dv/bqm/tb.f" ;; \
+	  tb_dup) files="-f $(MACROS_F) -f rtl/dup.f -f dv/dup/tb.f" ;; \
+	  *)      files="-f $(MACROS_F) -f $(NODE_F) -f dv/tb/tb.f dv/model/bnt_model.c -Isw -Idv/model" ;; \
+	esac; \
+	start=$$(date +%s); \
+	if timeout 900 $(SIM) sim $$files --top $$top --seed $$seed +out_dir=$$out "$$@" > $$out/sim.log 2>&1; \
+	then status=PASS; else status=FAIL; fi; \
+	if [ $$status = PASS ] && ls $$out/*.pcap > /dev/null 2>&1; then \
+	  python3 dv/scripts/check_pcap.py $$out > $$out/pcap.log 2>&1 || status=FAIL; \
+	fi; \
+	echo "$$name $$expect $$status $$(( $$(date +%s) - start ))" > $$out/result; \
+	echo "$$status $$name ($$expect)"
+
+# ---------------------------------------------------------------------------
+# SYNTHESIS LINT
+# ---------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(SYNTH) lint --top bnt_node --rules chip --no-latches \
+	  $(addprefix --ours ,$(shell cat $(MACROS_F))) -f $(NODE_F) > $(BUILD)/elab/lint.log 2>&1 \
+	  || { cat $(BUILD)/elab/lint.log; exit 1; }
+	@cat $(BUILD)/elab/lint.log
