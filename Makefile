@@ -1,0 +1,53 @@
+# Bitternut-HSR build and check targets. The commands of the simulator and the
+# synthesis tool live in tools/flow.mk.
+
+BUILD ?= build
+JOBS  ?= $(shell nproc)
+
+NODE_F   := rtl/bnt_node.f
+MACROS_F := rtl/sim_macros.f
+UNIT_F   := rtl/bqm.f rtl/dup.f
+SHIPPED  := bnt_node:$(NODE_F) bnt_bqm:rtl/bqm.f bnt_dup:rtl/dup.f
+
+.PHONY: all lint lint-verilator lint-slang test elab model clean
+
+all: lint elab test
+
+include tools/flow.mk
+
+# ---------------------------------------------------------------------------
+# LINT
+# ---------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for build in $(SHIPPED); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  echo "verilator -Wall $$top"; \
+	  verilator --lint-only -Wall --top-module $$top rtl/lint_waivers.vlt -f $$list; \
+	done
+
+lint-slang:
+	@set -e; for build in $(SHIPPED); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  echo "slang $$top"; \
+	  slang --top $$top -f $$list --error-limit=20 -Wextra -Wno-unused-but-set-variable; \
+	done
+
+# ---------------------------------------------------------------------------
+# PROTOCOL MODELS (outside CI)
+# ---------------------------------------------------------------------------
+MURPHI_MODELS := hsr_rules dup_pipeline
+
+model: $(addprefix $(BUILD)/murphi/,$(addsuffix .ok,$(MURPHI_MODELS)))
+
+$(BUILD)/murphi/%.ok: dv/murphi/%.m
+	@mkdir -p $(@D)
+	rumur --output $(BUILD)/murphi/$*.c $<
+	cc -std=c11 -O2 -mcx16 -o $(BUILD)/murphi/$* $(BUILD)/murphi/$*.c -lpthread
+	timeout 300 $(BUILD)/murphi/$* > $(BUILD)/murphi/$*.log 2>&1 || { tail -40 $(BUILD)/murphi/$*.log; exit 1; }
+	@tail -5 $(BUILD)/murphi/$*.log
+	@touch $@
+
+clean:
+	rm -rf $(BUILD)
