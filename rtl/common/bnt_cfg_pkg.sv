@@ -71,7 +71,7 @@ package bnt_cfg_pkg;
   // ---------------------------------------------------------------------------
   // One strobe per counter; each strobe has exactly one driving unit.
   typedef struct packed {
-    logic tx_bad;  // copy sent with a bad FCS or tx_er, or truncated to the interlink
+    logic tx_bad;  // copy whose frame ended bad, sent with an inverted FCS and tx_er
     logic tx_tail_drop;  // queue or port limit refused a copy
     logic tx_underrun;
     logic tx_frames;  // copies sent
