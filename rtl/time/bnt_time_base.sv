@@ -1,0 +1,273 @@
+// Residence counter and time of day, advanced by the addend every core cycle.
+module bnt_time_base
+  import bnt_pkg::*;
+(
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // shared record, only the time base fields are used
+    input  bnt_cfg_pkg::cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output tstamp_t           o_now
+);
+
+  // Both counters run as split adders with a registered carry between the low and high
+  // parts. Every part is then delayed so that the visible value is one consistent sample
+  // of both counters, two cycles after the accumulator stage that produced it.
+
+  localparam int FRAC_W = 32;  // internal fraction of a nanosecond
+  localparam int INC_W = ADDEND_INT_W + 1 + FRAC_W;  // one more integer bit for the slew
+  localparam int INC_INT_W = INC_W - FRAC_W;
+  localparam int RES_W = RTIME_W + 16;  // residence counter with the hidden fraction
+  localparam int RES_LO_W = 40;
+  localparam int RES_HI_W = RES_W - RES_LO_W;
+  localparam int SLEW_W = 48;  // slew remainder in 2^-16 ns
+  localparam int RATE_W = 17;
+  localparam int EPOCH_PIPE = 5;
+  localparam int STEP_EPOCH_AT = 2;  // cycles from strobe to the visible step
+  localparam int SLEW_EPOCH_AT = 5;  // cycles from strobe to the first visible slew
+  localparam logic [NS_W:0] NS_WRAP = (NS_W + 1)'(NS_PER_SEC);
+
+  typedef logic [INC_W-1:0] inc_t;
+
+  // ---------------------------------------------------------------------------
+  // SLEW
+  // ---------------------------------------------------------------------------
+  logic [SLEW_W-1:0] slew_left_r;
+  logic              slew_neg_r;
+  logic [RATE_W-1:0] slew_rate;
+  logic [  SLEW_W:0] slew_diff;
+  logic [RATE_W-1:0] slew_step_nxt;
+  logic [RATE_W-1:0] slew_step_r;
+  logic              slew_neg_step_r;
+  logic [      31:0] slew_mag;
+
+  assign slew_rate = i_cfg.tb_slew_rate == '0 ? RATE_W'(1 << 16) : RATE_W'(i_cfg.tb_slew_rate);
+  assign slew_diff = {1'b0, slew_left_r} - (SLEW_W + 1)'(slew_rate);
+  assign slew_step_nxt = slew_diff[SLEW_W] ? RATE_W'(slew_left_r) : slew_rate;
+  assign slew_mag = i_cfg.tb_slew_ns[31] ? 32'(-i_cfg.tb_slew_ns) : 32'(i_cfg.tb_slew_ns);
+
+  // A new slew replaces the one in progress, and a step cancels it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slew_left_r     <= '0;
+      slew_neg_r      <= 1'b0;
+      slew_step_r     <= '0;
+      slew_neg_step_r <= 1'b0;
+    end else begin
+      if (i_cfg.tb_step) begin
+        slew_left_r <= '0;
+      end else if (i_cfg.tb_slew) begin
+        slew_left_r <= {slew_mag, 16'h0};
+        slew_neg_r  <= i_cfg.tb_slew_ns[31];
+      end else begin
+        slew_left_r <= slew_diff[SLEW_W] ? '0 : slew_diff[SLEW_W-1:0];
+      end
+      slew_step_r     <= (i_cfg.tb_step || i_cfg.tb_slew) ? '0 : slew_step_nxt;
+      slew_neg_step_r <= slew_neg_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // INCREMENT
+  // ---------------------------------------------------------------------------
+  inc_t                 addend;
+  inc_t                 slew_inc;
+  inc_t                 tod_inc_r;
+  inc_t                 res_inc_r;
+  logic [INC_INT_W-1:0] inc_int_d_r;
+  logic [       NS_W:0] inc_wrap_d_r;  // integer increment less one second
+
+  assign addend   = {1'b0, i_cfg.addend_int, i_cfg.addend_frac};
+  assign slew_inc = inc_t'(slew_step_r) << 16;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tod_inc_r    <= '0;
+      res_inc_r    <= '0;
+      inc_int_d_r  <= '0;
+      inc_wrap_d_r <= -NS_WRAP;
+    end else begin
+      tod_inc_r    <= slew_neg_step_r ? addend - slew_inc : addend + slew_inc;
+      res_inc_r    <= addend;
+      inc_int_d_r  <= tod_inc_r[INC_W-1:FRAC_W];
+      inc_wrap_d_r <= (NS_W + 1)'(tod_inc_r[INC_W-1:FRAC_W]) - NS_WRAP;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // STEP SEQUENCE
+  // ---------------------------------------------------------------------------
+  // The fraction loads first and the nanoseconds and seconds one and two cycles later,
+  // each when its own stage reaches the step.
+  logic step_ns_r;
+  logic step_sec_r;
+  logic [SEC_W-1:0] set_sec_r;
+  logic [NS_W-1:0] set_ns_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_ns_r  <= 1'b0;
+      step_sec_r <= 1'b0;
+      set_sec_r  <= '0;
+      set_ns_r   <= '0;
+    end else begin
+      step_ns_r  <= i_cfg.tb_step;
+      step_sec_r <= step_ns_r;
+      if (i_cfg.tb_step) begin
+        set_sec_r <= i_cfg.tb_set.sec;
+        set_ns_r  <= i_cfg.tb_set.ns;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TIME OF DAY
+  // ---------------------------------------------------------------------------
+  logic [ FRAC_W-1:0] frac_r;
+  logic [SUBNS_W-1:0] frac_d_r;
+  logic [SUBNS_W-1:0] frac_dd_r;
+  logic [   FRAC_W:0] frac_sum;
+  logic               frac_carry_r;
+  logic [   NS_W-1:0] ns_r;
+  logic [   NS_W-1:0] ns_d_r;
+  logic [   NS_W-1:0] ns_sum;
+  logic [     NS_W:0] ns_sum_wrap;
+  logic               ns_wrap_r;
+  logic [  SEC_W-1:0] sec_r;
+
+  assign frac_sum = {1'b0, frac_r} + {1'b0, tod_inc_r[FRAC_W-1:0]};
+
+  // Both candidates for the nanoseconds are added in parallel, and the sign of the
+  // wrapped one picks the result.
+  assign ns_sum = ns_r + NS_W'(inc_int_d_r) + NS_W'(frac_carry_r);
+  assign ns_sum_wrap = {1'b0, ns_r} + inc_wrap_d_r + (NS_W + 1)'(frac_carry_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frac_r       <= '0;
+      frac_carry_r <= 1'b0;
+      frac_d_r     <= '0;
+      frac_dd_r    <= '0;
+    end else begin
+      if (i_cfg.tb_step) begin
+        frac_r       <= '0;
+        frac_carry_r <= 1'b0;
+      end else begin
+        frac_r       <= frac_sum[FRAC_W-1:0];
+        frac_carry_r <= frac_sum[FRAC_W];
+      end
+      frac_d_r  <= frac_r[FRAC_W-1:FRAC_W-SUBNS_W];
+      frac_dd_r <= frac_d_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ns_r      <= '0;
+      ns_wrap_r <= 1'b0;
+      ns_d_r    <= '0;
+    end else begin
+      if (step_ns_r) begin
+        ns_r      <= set_ns_r;
+        ns_wrap_r <= 1'b0;
+      end else if (!ns_sum_wrap[NS_W]) begin
+        ns_r      <= ns_sum_wrap[NS_W-1:0];
+        ns_wrap_r <= 1'b1;
+      end else begin
+        ns_r      <= ns_sum;
+        ns_wrap_r <= 1'b0;
+      end
+      ns_d_r <= ns_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sec_r <= '0;
+    end else if (step_sec_r) begin
+      sec_r <= set_sec_r;
+    end else begin
+      sec_r <= sec_r + SEC_W'(ns_wrap_r);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RESIDENCE COUNTER
+  // ---------------------------------------------------------------------------
+  logic [ RES_LO_W-1:0] res_lo_r;
+  logic [RES_LO_W-17:0] res_lo_d_r;
+  logic [RES_LO_W-17:0] res_lo_dd_r;
+  logic [   RES_LO_W:0] res_lo_sum;
+  logic                 res_carry_r;
+  logic [ RES_HI_W-1:0] res_hi_r;
+  logic [ RES_HI_W-1:0] res_hi_d_r;
+
+  assign res_lo_sum = {1'b0, res_lo_r} + (RES_LO_W + 1)'(res_inc_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_lo_r    <= '0;
+      res_carry_r <= 1'b0;
+      res_lo_d_r  <= '0;
+      res_lo_dd_r <= '0;
+      res_hi_r    <= '0;
+      res_hi_d_r  <= '0;
+    end else begin
+      res_lo_r    <= res_lo_sum[RES_LO_W-1:0];
+      res_carry_r <= res_lo_sum[RES_LO_W];
+      res_lo_d_r  <= res_lo_r[RES_LO_W-1:16];
+      res_lo_dd_r <= res_lo_d_r;
+      res_hi_r    <= res_hi_r + RES_HI_W'(res_carry_r);
+      res_hi_d_r  <= res_hi_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // EPOCH
+  // ---------------------------------------------------------------------------
+  // Bumps travel with the event, so the new epoch shows with the first stepped or
+  // slewed value.
+  logic [EPOCH_PIPE-1:0] epoch_pipe_r;
+  logic [EPOCH_PIPE-1:0] epoch_pipe_nxt;
+  logic [   EPOCH_W-1:0] epoch_r;
+
+  always_comb begin
+    epoch_pipe_nxt = epoch_pipe_r >> 1;
+    epoch_pipe_nxt[STEP_EPOCH_AT-1] |= i_cfg.tb_step;
+    epoch_pipe_nxt[SLEW_EPOCH_AT-1] |= i_cfg.tb_slew & ~i_cfg.tb_step;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_pipe_r <= '0;
+      epoch_r      <= '0;
+    end else begin
+      epoch_pipe_r <= epoch_pipe_nxt;
+      epoch_r <= epoch_r + EPOCH_W'(epoch_pipe_r[0]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OUTPUT
+  // ---------------------------------------------------------------------------
+  assign o_now.rtime     = {res_hi_d_r, res_lo_dd_r};
+  assign o_now.tod.sec   = sec_r;
+  assign o_now.tod.ns    = ns_d_r;
+  assign o_now.tod.subns = frac_dd_r;
+  assign o_now.epoch     = epoch_r;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_ns_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ns_r < NS_PER_SEC[NS_W-1:0]);
+  a_inc_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(slew_neg_step_r && (slew_inc > addend)));
+  a_epoch_bumps_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cfg.tb_step |-> !epoch_pipe_r[STEP_EPOCH_AT]);
+`endif
+
+endmodule
