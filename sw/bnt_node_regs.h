@@ -1,0 +1,198 @@
+#ifndef BNT_NODE_REGS_H
+#define BNT_NODE_REGS_H
+
+/* IDENTIFICATION */
+#define BNT_ID                      0x000u
+#define BNT_ID_RESET                0x424E5448u /* "BNTH" */
+#define BNT_VERSION                 0x004u
+#define BNT_VERSION_RESET           0x00010000u
+
+/* CONTROL (write, self-clearing) */
+#define BNT_CTRL                    0x008u
+#define BNT_CTRL_RESET              0x00000000u
+#define BNT_CTRL_CLEAR_COUNTERS     (1u << 0)
+
+/* MODE */
+#define BNT_MODE                    0x010u
+#define BNT_MODE_RESET              0x00000000u
+#define BNT_MODE_MODE_SHIFT         0u
+#define BNT_MODE_MODE_MASK          0x00000003u
+#define BNT_MODE_NET_ID_SHIFT       4u
+#define BNT_MODE_NET_ID_MASK        0x00000070u
+#define BNT_MODE_LAN_B              (1u << 8)
+#define BNT_MODE_DANH               0u
+#define BNT_MODE_DANP               1u
+#define BNT_MODE_HSR_SAN            2u
+#define BNT_MODE_HSR_PRP            3u
+
+#define BNT_MODE_STATUS             0x014u
+#define BNT_MODE_STATUS_RESET       0x00000000u
+#define BNT_MODE_STATUS_BUSY        (1u << 0)
+#define BNT_MODE_STATUS_DONE        (1u << 1)
+#define BNT_MODE_STATUS_ACTIVE_SHIFT 4u
+#define BNT_MODE_STATUS_ACTIVE_MASK 0x00000030u
+
+/* OWN ADDRESS (octet 0 is the first on the wire) */
+#define BNT_MAC_LO                  0x018u /* octet 2 in [31:24] to octet 5 in [7:0] */
+#define BNT_MAC_LO_RESET            0x00000000u
+#define BNT_MAC_HI                  0x01Cu /* octet 0 in [15:8], octet 1 in [7:0] */
+#define BNT_MAC_HI_RESET            0x00000000u
+#define BNT_MAC_HI_MASK             0x0000FFFFu
+
+/* PORTS */
+#define BNT_PORT_CTRL               0x020u
+#define BNT_PORT_CTRL_RESET         0x00000000u
+#define BNT_PORT_CTRL_A_EN          (1u << 0)
+#define BNT_PORT_CTRL_B_EN          (1u << 1)
+#define BNT_PORT_CTRL_C_EN          (1u << 2)
+#define BNT_PORT_CTRL_A_SPEED_SHIFT 4u
+#define BNT_PORT_CTRL_A_SPEED_MASK  0x00000030u
+#define BNT_PORT_CTRL_B_SPEED_SHIFT 6u
+#define BNT_PORT_CTRL_B_SPEED_MASK  0x000000C0u
+#define BNT_SPEED_1000              0u
+#define BNT_SPEED_100               1u
+#define BNT_SPEED_10                2u
+
+#define BNT_PORT_STATUS             0x024u
+#define BNT_PORT_STATUS_RESET       0x00000000u
+#define BNT_PORT_STATUS_A_LINK      (1u << 0)
+#define BNT_PORT_STATUS_B_LINK      (1u << 1)
+#define BNT_PORT_STATUS_REBOOT_HOLD (1u << 4)
+
+/* ADDRESS FILTER */
+#define BNT_FILTER_CTRL             0x028u
+#define BNT_FILTER_CTRL_RESET       0x00000000u
+#define BNT_FILTER_CTRL_PROMISC     (1u << 0)
+#define BNT_FILTER_CTRL_ALL_MULTI   (1u << 1)
+
+#define BNT_NUM_MCAST               4u
+#define BNT_MCAST_LO(n)             (0x030u + 8u * (unsigned)(n))
+#define BNT_MCAST_HI(n)             (0x034u + 8u * (unsigned)(n))
+#define BNT_MCAST_RESET             0x00000000u
+#define BNT_MCAST_HI_MAC_MASK       0x0000FFFFu
+#define BNT_MCAST_HI_VALID          (1u << 31)
+
+/* BUFFER AND PRIORITY */
+#define BNT_QUEUE_FRAME_LIMIT       0x050u
+#define BNT_QUEUE_FRAME_LIMIT_RESET 64u
+#define BNT_QUEUE_FRAME_LIMIT_MASK  0x000003FFu
+#define BNT_PORT_CELL_LIMIT         0x054u
+#define BNT_PORT_CELL_LIMIT_RESET   192u
+#define BNT_PORT_CELL_LIMIT_MASK    0x000003FFu
+#define BNT_PRIO_CTRL               0x058u
+#define BNT_PRIO_CTRL_RESET         0x00000000u
+#define BNT_PRIO_CTRL_DEFAULT_PCP_SHIFT 0u
+#define BNT_PRIO_CTRL_DEFAULT_PCP_MASK  0x00000007u
+
+/* DUPLICATE TABLE */
+#define BNT_DUP_FORGET              0x060u
+#define BNT_DUP_FORGET_RESET        400u
+#define BNT_DUP_FORGET_MASK         0x000003FFu
+#define BNT_DUP_TICK                0x064u
+#define BNT_DUP_TICK_RESET          384000u
+#define BNT_DUP_TICK_MASK           0x00FFFFFFu
+
+/* TIME BASE */
+#define BNT_TB_CTRL                 0x080u
+#define BNT_TB_CTRL_RESET           0x00000000u
+#define BNT_TB_CTRL_SNAPSHOT        (1u << 0)
+#define BNT_TB_CTRL_STEP            (1u << 1)
+#define BNT_TB_CTRL_SLEW            (1u << 2)
+#define BNT_TB_ADDEND_FRAC          0x084u /* 2^-32 ns per core cycle */
+#define BNT_TB_ADDEND_FRAC_RESET    0x9AAAAAABu
+#define BNT_TB_ADDEND_INT           0x088u
+#define BNT_TB_ADDEND_INT_RESET     2u
+#define BNT_TB_ADDEND_INT_MASK      0x0000000Fu
+#define BNT_TB_SET_SEC_LO           0x08Cu
+#define BNT_TB_SET_SEC_LO_RESET     0x00000000u
+#define BNT_TB_SET_SEC_HI           0x090u
+#define BNT_TB_SET_SEC_HI_RESET     0x00000000u
+#define BNT_TB_SET_SEC_HI_MASK      0x0000FFFFu
+#define BNT_TB_SET_NS               0x094u
+#define BNT_TB_SET_NS_RESET         0x00000000u
+#define BNT_TB_SET_NS_MASK          0x3FFFFFFFu
+#define BNT_TB_SLEW_NS              0x098u /* signed */
+#define BNT_TB_SLEW_NS_RESET        0x00000000u
+#define BNT_TB_SLEW_RATE            0x09Cu /* 2^-16 ns per cycle, 0 and 0x10000 mean 1 ns */
+#define BNT_TB_SLEW_RATE_RESET      0x00010000u
+#define BNT_TB_SLEW_RATE_MASK       0x0001FFFFu
+#define BNT_TB_SNAP_SEC_LO          0x0A0u
+#define BNT_TB_SNAP_SEC_HI          0x0A4u
+#define BNT_TB_SNAP_NS              0x0A8u
+#define BNT_TB_SNAP_SUBNS           0x0ACu
+#define BNT_TB_SNAP_RES_LO          0x0B0u
+#define BNT_TB_SNAP_RES_HI          0x0B4u
+#define BNT_TB_SNAP_RESET           0x00000000u
+#define BNT_TB_EPOCH                0x0B8u
+#define BNT_TB_EPOCH_RESET          0x00000000u
+#define BNT_TB_EPOCH_MASK           0x0000000Fu
+
+/* PULSE OUTPUTS */
+#define BNT_PULSE_CTRL              0x0C0u
+#define BNT_PULSE_CTRL_RESET        0x00000000u
+#define BNT_PULSE_CTRL_PPS_EN       (1u << 0)
+#define BNT_PULSE_CTRL_SAMPLE_EN    (1u << 1)
+#define BNT_PULSE_WIDTH             0x0C4u
+#define BNT_PULSE_WIDTH_RESET       1000u
+#define BNT_PULSE_WIDTH_MASK        0x3FFFFFFFu
+#define BNT_SAMPLE_PERIOD_NS        0x0C8u
+#define BNT_SAMPLE_PERIOD_NS_RESET  208333u
+#define BNT_SAMPLE_PERIOD_NS_MASK   0x3FFFFFFFu
+#define BNT_SAMPLE_PERIOD_FRAC      0x0CCu /* 2^-32 ns */
+#define BNT_SAMPLE_PERIOD_FRAC_RESET 0x55555555u
+
+/* PHY LATENCIES (2^-16 ns) */
+#define BNT_A_RX_LAT                0x0D0u
+#define BNT_A_TX_LAT                0x0D4u
+#define BNT_B_RX_LAT                0x0D8u
+#define BNT_B_TX_LAT                0x0DCu
+#define BNT_LAT_RESET               0x00000000u
+
+/* INTERRUPTS */
+#define BNT_IRQ_STATUS              0x100u /* write 1 to clear */
+#define BNT_IRQ_STATUS_RESET        0x00000000u
+#define BNT_IRQ_ENABLE              0x104u
+#define BNT_IRQ_ENABLE_RESET        0x00000000u
+#define BNT_IRQ_MASK                0x0000007Fu
+#define BNT_IRQ_MODE_DONE           (1u << 0)
+#define BNT_IRQ_LINK_A              (1u << 1)
+#define BNT_IRQ_LINK_B              (1u << 2)
+#define BNT_IRQ_ADM_DROP            (1u << 3)
+#define BNT_IRQ_UNDERRUN            (1u << 4)
+#define BNT_IRQ_TS_MISMATCH         (1u << 5)
+#define BNT_IRQ_RX_ERROR            (1u << 6)
+
+/* COUNTERS (32-bit, wrapping, reset 0) */
+#define BNT_NUM_PORTS               3u
+#define BNT_PORT_A                  0u
+#define BNT_PORT_B                  1u
+#define BNT_PORT_C                  2u
+#define BNT_NUM_PORT_CNT            16u
+#define BNT_PORT_CNT(p, k)          (0x200u + 0x40u * (unsigned)(p) + 4u * (unsigned)(k))
+#define BNT_CNT_RX_GOOD             0u
+#define BNT_CNT_RX_FCS_ERR          1u
+#define BNT_CNT_RX_ERR              2u
+#define BNT_CNT_RX_ALIGN_ERR        3u
+#define BNT_CNT_RX_RUNT             4u
+#define BNT_CNT_RX_OVERSIZE         5u
+#define BNT_CNT_RX_TRUNC            6u
+#define BNT_CNT_RX_TS_MISMATCH      7u
+#define BNT_CNT_RX_LSDU_ERR         8u
+#define BNT_CNT_RX_WRONG_LAN        9u
+#define BNT_CNT_RX_OWN_DROP         10u
+#define BNT_CNT_RX_ADM_DROP         11u
+#define BNT_CNT_TX_FRAMES           12u
+#define BNT_CNT_TX_UNDERRUN         13u
+#define BNT_CNT_TX_TAIL_DROP        14u
+#define BNT_CNT_TX_BAD              15u
+
+#define BNT_NUM_GLOBAL_CNT          4u
+#define BNT_GLOBAL_CNT(k)           (0x2C0u + 4u * (unsigned)(k))
+#define BNT_CNT_DUP_FWD_DISCARD     0u
+#define BNT_CNT_DUP_DELIV_DISCARD   1u
+#define BNT_CNT_MODE_DROP           2u
+#define BNT_CNT_UNTAGGED_RX         3u
+
+#define BNT_CNT_RESET               0x00000000u
+
+#endif /* BNT_NODE_REGS_H */
