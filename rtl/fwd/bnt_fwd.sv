@@ -1,0 +1,424 @@
+// Forwarding engine: per-mode rules, copy commit, mode transitions and reboot hold.
+module bnt_fwd
+  import bnt_pkg::*;
+  import bnt_cfg_pkg::*;
+  import bnt_fwd_pkg::*;
+#(
+    parameter int unsigned REBOOT_CYCLES = 192_000_000
+) (
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  bnt_cfg_pkg::cfg_t                   i_cfg,
+    input  logic                    [1:0]       i_link_up,
+    input  bnt_pkg::hdr_rec_t       [2:0]       i_hdr,
+    input  logic                    [2:0]       i_hdr_valid,
+    input  bnt_pkg::eof_rec_t       [2:0]       i_eof,
+    input  logic                    [2:0]       i_eof_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // index 3 is the local generator, which has no records here
+    input  logic                    [3:0]       i_wr_start,
+    input  logic                    [3:0]       i_wr_admit,
+    input  bnt_pkg::handle_t        [3:0]       i_wr_handle,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    [2:0]       i_egress_idle,
+    output bnt_pkg::dup_req_t                   o_dup_req,
+    output logic                                o_dup_req_valid,
+    input  logic                                i_dup_req_ready,
+    input  bnt_pkg::dup_rsp_t                   i_dup_rsp,
+    input  logic                                i_dup_rsp_valid,
+    output logic                                o_dup_flush,
+    input  logic                                i_dup_flush_busy,
+    output logic                                o_rsv_valid,
+    output bnt_pkg::enq_req_t                   o_rsv_req,
+    input  logic                                i_rsv_done,
+    input  logic                                i_rsv_ok,
+    output logic                                o_enq_commit,
+    output logic                                o_enq_cancel,
+    output logic                                o_release_valid,
+    output bnt_pkg::handle_t                    o_release_handle,
+    input  logic                    [2:0]       i_cut_end,
+    input  logic                    [2:0]       i_cut_end_bad,
+    input  logic                    [2:0][47:0] i_cut_end_sa,
+    input  logic                    [2:0][15:0] i_cut_end_seq,
+    output logic                                o_reboot_hold,
+    output bnt_cfg_pkg::status_t                o_status,
+    output bnt_cfg_pkg::global_ev_t             o_glb_ev,
+    output logic                    [2:0]       o_own_drop,
+    output logic                    [2:0]       o_wrong_lan
+);
+
+  localparam int NUM_IN = 3;  // A, B, C
+  localparam int REBOOT_W = (REBOOT_CYCLES > 1) ? $clog2(REBOOT_CYCLES + 1) : 1;
+  // frames between header decision and release: contexts, end slots, issue, result queue
+  localparam int FLIGHT_MAX = NUM_IN * (CTX_DEPTH + 1) + RES_DEPTH + 2;
+  localparam int FLIGHT_W = $clog2(FLIGHT_MAX + 1);
+  localparam int SETTLE_CYCLES = 2;  // request to busy delay of the duplicate table
+
+  // ---------------------------------------------------------------------------
+  // REBOOT HOLD
+  // ---------------------------------------------------------------------------
+  logic [REBOOT_W-1:0] reboot_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reboot_count_r <= REBOOT_W'(REBOOT_CYCLES);
+    end else if (reboot_count_r != '0) begin
+      reboot_count_r <= reboot_count_r - 1'b1;
+    end
+  end
+
+  assign o_reboot_hold = (reboot_count_r != '0);
+
+  // ---------------------------------------------------------------------------
+  // MODE TRANSITION
+  // ---------------------------------------------------------------------------
+  mode_state_e                mode_state_r;
+  mode_e                      mode_r;
+  logic        [         2:0] net_id_r;
+  logic                       lan_b_r;
+  mode_e                      next_mode_r;
+  logic        [         2:0] next_net_id_r;
+  logic                       next_lan_b_r;
+  logic                       busy_r;
+  logic                       done_r;
+  logic        [         1:0] settle_r;
+  logic        [FLIGHT_W-1:0] in_flight_r;
+  logic        [  NUM_IN-1:0] counted;
+  logic                       frame_done;
+  logic                       dup_idle;
+  logic                       proxy_flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_flight_r <= '0;
+    end else begin
+      in_flight_r <= in_flight_r + FLIGHT_W'($countones(counted)) - FLIGHT_W'(frame_done);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_mode_r   <= MODE_DANH;
+      next_net_id_r <= '0;
+      next_lan_b_r  <= 1'b0;
+    end else if (i_cfg.mode_write) begin
+      next_mode_r   <= i_cfg.mode;
+      next_net_id_r <= i_cfg.net_id;
+      next_lan_b_r  <= i_cfg.lan_b;
+    end
+  end
+
+  // A write while busy only updates the values the running transition will apply.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_state_r <= MODE_ST_IDLE;
+      mode_r       <= MODE_DANH;
+      net_id_r     <= '0;
+      lan_b_r      <= 1'b0;
+      busy_r       <= 1'b0;
+      done_r       <= 1'b0;
+      settle_r     <= '0;
+    end else begin
+      done_r <= 1'b0;
+      case (mode_state_r)
+        MODE_ST_IDLE: begin
+          if (i_cfg.mode_write) begin
+            busy_r       <= 1'b1;
+            mode_state_r <= MODE_ST_DRAIN;
+          end
+        end
+        MODE_ST_DRAIN: begin
+          if ((in_flight_r == '0) && (counted == '0) && dup_idle) begin
+            mode_state_r <= MODE_ST_FLUSH;
+          end
+        end
+        MODE_ST_FLUSH: begin
+          settle_r     <= 2'(SETTLE_CYCLES);
+          mode_state_r <= MODE_ST_WAIT;
+        end
+        MODE_ST_WAIT: begin
+          if (settle_r != '0) begin
+            settle_r <= settle_r - 1'b1;
+          end else if (!i_dup_flush_busy) begin
+            mode_r       <= i_cfg.mode_write ? i_cfg.mode : next_mode_r;
+            net_id_r     <= i_cfg.mode_write ? i_cfg.net_id : next_net_id_r;
+            lan_b_r      <= i_cfg.mode_write ? i_cfg.lan_b : next_lan_b_r;
+            busy_r       <= 1'b0;
+            done_r       <= 1'b1;
+            mode_state_r <= MODE_ST_IDLE;
+          end
+        end
+        default: mode_state_r <= MODE_ST_IDLE;
+      endcase
+    end
+  end
+
+  assign o_dup_flush = (mode_state_r == MODE_ST_FLUSH);
+  assign proxy_flush = (mode_state_r == MODE_ST_FLUSH);
+
+  always_comb begin
+    o_status             = '0;
+    o_status.mode_busy   = busy_r;
+    o_status.mode_done   = done_r;
+    o_status.mode_active = mode_r;
+    o_status.reboot_hold = o_reboot_hold;
+  end
+
+  // ---------------------------------------------------------------------------
+  // INGRESS PORTS
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */  // the interlink has no lookups or cut-through, ring ports never learn
+  logic   [NUM_IN-1:0][MAC_W-1:0] lookup_sa;
+  logic   [NUM_IN-1:0][MAC_W-1:0] lookup_da;
+  logic   [NUM_IN-1:0]            sa_proxy;
+  logic   [NUM_IN-1:0]            da_proxy;
+  logic   [NUM_IN-1:0]            own_seq_take;
+  logic   [NUM_IN-1:0]            learn_valid;
+  logic   [NUM_IN-1:0][MAC_W-1:0] learn_mac;
+  logic   [NUM_IN-1:0]            cut_valid;
+  event_t [NUM_IN-1:0]            cut_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [NUM_IN-1:0]            cut_ready;
+  logic   [NUM_IN-1:0]            eof_valid;
+  event_t [NUM_IN-1:0]            eof_event;
+  logic   [NUM_IN-1:0]            eof_ready;
+  logic   [NUM_IN-1:0]            mode_drop;
+  logic   [NUM_IN-1:0]            untagged;
+  logic   [ SEQ_W-1:0]            own_seq_r;
+
+  for (genvar p = 0; p < NUM_IN; p++) begin : g_port
+    bnt_fwd_port #(
+        .PORT(port_e'(p))
+    ) u_port (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_cfg         (i_cfg),
+        .i_link_up     (i_link_up),
+        .i_mode        (mode_r),
+        .i_net_id      (net_id_r),
+        .i_lan_b       (lan_b_r),
+        .i_busy        (busy_r),
+        .i_wr_start    (i_wr_start[p]),
+        .i_wr_admit    (i_wr_admit[p]),
+        .i_wr_handle   (i_wr_handle[p]),
+        .i_hdr         (i_hdr[p]),
+        .i_hdr_valid   (i_hdr_valid[p]),
+        .i_eof         (i_eof[p]),
+        .i_eof_valid   (i_eof_valid[p]),
+        .i_egress_idle (i_egress_idle),
+        .o_lookup_sa   (lookup_sa[p]),
+        .o_lookup_da   (lookup_da[p]),
+        .i_sa_proxy    (sa_proxy[p]),
+        .i_da_proxy    (da_proxy[p]),
+        .i_own_seq     (own_seq_r),
+        .o_own_seq_take(own_seq_take[p]),
+        .o_learn_valid (learn_valid[p]),
+        .o_learn_mac   (learn_mac[p]),
+        .o_cut_valid   (cut_valid[p]),
+        .o_cut_event   (cut_event[p]),
+        .i_cut_ready   (cut_ready[p]),
+        .o_eof_valid   (eof_valid[p]),
+        .o_eof_event   (eof_event[p]),
+        .i_eof_ready   (eof_ready[p]),
+        .o_counted     (counted[p]),
+        .o_own_drop    (o_own_drop[p]),
+        .o_wrong_lan   (o_wrong_lan[p]),
+        .o_mode_drop   (mode_drop[p]),
+        .o_untagged    (untagged[p])
+    );
+  end
+
+  // OWN SEQUENCE NUMBER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_seq_r <= '0;
+    end else if (own_seq_take[PORT_C]) begin
+      own_seq_r <= own_seq_r + 1'b1;
+    end
+  end
+
+  // PROXY NODE TABLE
+  logic [2*NUM_RING-1:0][MAC_W-1:0] proxy_key;
+  logic [2*NUM_RING-1:0]            proxy_hit;
+
+  assign proxy_key = {lookup_da[PORT_B], lookup_sa[PORT_B], lookup_da[PORT_A], lookup_sa[PORT_A]};
+  assign sa_proxy  = {1'b0, proxy_hit[2], proxy_hit[0]};
+  assign da_proxy  = {1'b0, proxy_hit[3], proxy_hit[1]};
+
+  bnt_proxy_table #(
+      .ENTRIES(PROXY_ENTRIES),
+      .LOOKUPS(2 * NUM_RING)
+  ) u_proxy (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_lookup_mac (proxy_key),
+      .o_lookup_hit (proxy_hit),
+      .i_learn_valid(learn_valid[PORT_C]),
+      .i_learn_mac  (learn_mac[PORT_C]),
+      .i_flush      (proxy_flush)
+  );
+
+  // ---------------------------------------------------------------------------
+  // EVENT ARBITER
+  // ---------------------------------------------------------------------------
+  // Cut-through copies go first to keep their latency short, and end events
+  // take turns.
+  logic   [NUM_IN-1:0] end_grant;
+  logic   [NUM_IN-1:0] end_last_r;  // last granted end source, one-hot
+  logic   [NUM_IN-1:0] end_above;
+  logic   [NUM_IN-1:0] end_masked;
+  logic   [NUM_IN-1:0] end_request;
+  logic                cut_any;
+  event_t              end_event;
+  event_t              event_sel;
+  logic                event_valid;
+  logic                event_ready;
+
+  assign end_above   = ~((end_last_r << 1) - 1'b1);
+  assign end_masked  = eof_valid & end_above;
+  assign end_request = (end_masked != '0) ? end_masked : eof_valid;
+  assign end_grant   = end_request & (~end_request + 1'b1);
+
+  always_comb begin
+    end_event = '0;
+    for (int p = 0; p < NUM_IN; p++) begin
+      if (end_grant[p]) begin
+        end_event = eof_event[p];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_last_r <= NUM_IN'(1) << (NUM_IN - 1);
+    end else if (!cut_any && (eof_valid != '0) && event_ready) begin
+      end_last_r <= end_grant;
+    end
+  end
+
+  assign cut_any = cut_valid[PORT_A] || cut_valid[PORT_B];
+  assign event_valid = cut_any || (eof_valid != '0);
+  assign event_sel = cut_valid[PORT_A] ? cut_event[PORT_A]
+      : cut_valid[PORT_B] ? cut_event[PORT_B] : end_event;
+  assign cut_ready = {1'b0, !cut_valid[PORT_A] && event_ready, event_ready};
+  assign eof_ready = cut_any ? '0 : (end_grant & {NUM_IN{event_ready}});
+
+  // ---------------------------------------------------------------------------
+  // COMMIT PIPELINE
+  // ---------------------------------------------------------------------------
+  logic fwd_discard;
+  logic deliv_discard;
+
+  bnt_fwd_commit u_commit (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_event         (event_sel),
+      .i_event_valid   (event_valid),
+      .o_event_ready   (event_ready),
+      .o_rsv_valid     (o_rsv_valid),
+      .o_rsv_req       (o_rsv_req),
+      .i_rsv_done      (i_rsv_done),
+      .i_rsv_ok        (i_rsv_ok),
+      .o_enq_commit    (o_enq_commit),
+      .o_enq_cancel    (o_enq_cancel),
+      .o_release_valid (o_release_valid),
+      .o_release_handle(o_release_handle),
+      .o_dup_req       (o_dup_req),
+      .o_dup_req_valid (o_dup_req_valid),
+      .i_dup_req_ready (i_dup_req_ready),
+      .i_dup_rsp       (i_dup_rsp),
+      .i_dup_rsp_valid (i_dup_rsp_valid),
+      .i_cut_end       (i_cut_end),
+      .i_cut_end_bad   (i_cut_end_bad),
+      .i_cut_end_sa    (i_cut_end_sa),
+      .i_cut_end_seq   (i_cut_end_seq),
+      .o_fwd_discard   (fwd_discard),
+      .o_deliv_discard (deliv_discard),
+      .o_frame_done    (frame_done),
+      .o_dup_idle      (dup_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // GLOBAL COUNTER STROBES
+  // ---------------------------------------------------------------------------
+  // Up to three ports can raise one counter in a cycle, so pending strobes
+  // leave one per cycle.
+  logic [NUM_IN-1:0] mode_drop_pend_r;
+  logic [NUM_IN-1:0] untagged_pend_r;
+  logic [NUM_IN-1:0] mode_drop_pick;
+  logic [NUM_IN-1:0] untagged_pick;
+
+  assign mode_drop_pick = mode_drop_pend_r & (~mode_drop_pend_r + 1'b1);
+  assign untagged_pick  = untagged_pend_r & (~untagged_pend_r + 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_drop_pend_r <= '0;
+      untagged_pend_r  <= '0;
+      o_glb_ev         <= '0;
+    end else begin
+      mode_drop_pend_r           <= (mode_drop_pend_r & ~mode_drop_pick) | mode_drop;
+      untagged_pend_r            <= (untagged_pend_r & ~untagged_pick) | untagged;
+      o_glb_ev.mode_drop         <= (mode_drop_pick != '0);
+      o_glb_ev.untagged_rx       <= (untagged_pick != '0);
+      o_glb_ev.dup_fwd_discard   <= fwd_discard;
+      o_glb_ev.dup_deliv_discard <= deliv_discard;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [CELL_W:0] admitted_r [NUM_CELLS];  // writer references not yet released
+  logic [CELL_W:0] rsv_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int h = 0; h < NUM_CELLS; h++) begin
+        admitted_r[h] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_IN; p++) begin
+        if (i_wr_start[p] && i_wr_admit[p]) begin
+          admitted_r[i_wr_handle[p]] <= admitted_r[i_wr_handle[p]] + 1'b1;
+        end
+      end
+      if (o_release_valid) begin
+        admitted_r[o_release_handle] <= admitted_r[o_release_handle] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsv_open_r <= '0;
+    end else begin
+      rsv_open_r <= rsv_open_r + (CELL_W + 1)'(i_rsv_done && i_rsv_ok)
+          - (CELL_W + 1)'(o_enq_commit || o_enq_cancel);
+    end
+  end
+
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_release_valid |-> (admitted_r[o_release_handle] != '0));
+  a_commit_needs_ok_rsv :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_enq_commit || o_enq_cancel) |-> (rsv_open_r != '0));
+  a_rsv_at_most_four :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsv_open_r <= (CELL_W + 1)'(MAX_RSV));
+  a_transit_from_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rsv_valid && o_rsv_req.transit) |-> (o_rsv_req.desc.in_port != PORT_C));
+  a_mode_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |=> !done_r);
+  a_flush_only_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dup_flush |-> (in_flight_r == '0));
+  a_in_flight_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_flight_r <= FLIGHT_W'(FLIGHT_MAX));
+  a_end_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(end_grant));
+  a_end_last_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(end_last_r));
+`endif
+
+endmodule

@@ -1,0 +1,448 @@
+// Reservation, duplicate test and in-order commit of frame copies.
+module bnt_fwd_commit
+  import bnt_pkg::*;
+  import bnt_fwd_pkg::*;
+#(
+    parameter int DUP_FIFO_DEPTH = 4,
+    parameter int PEND_DEPTH = 8
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  event_t                               i_event,
+    input  logic                                 i_event_valid,
+    output logic                                 o_event_ready,
+    output logic                                 o_rsv_valid,
+    output enq_req_t                             o_rsv_req,
+    input  logic                                 i_rsv_done,
+    input  logic                                 i_rsv_ok,
+    output logic                                 o_enq_commit,
+    output logic                                 o_enq_cancel,
+    output logic                                 o_release_valid,
+    output handle_t                              o_release_handle,
+    output dup_req_t                             o_dup_req,
+    output logic                                 o_dup_req_valid,
+    input  logic                                 i_dup_req_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // hit is not needed, the old bits alone decide
+    input  dup_rsp_t                             i_dup_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                 i_dup_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the interlink egress never carries a cut-through copy
+    input  logic     [NUM_EGRESS-1:0]            i_cut_end,
+    input  logic     [NUM_EGRESS-1:0]            i_cut_end_bad,
+    input  logic     [NUM_EGRESS-1:0][MAC_W-1:0] i_cut_end_sa,
+    input  logic     [NUM_EGRESS-1:0][SEQ_W-1:0] i_cut_end_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                 o_fwd_discard,
+    output logic                                 o_deliv_discard,
+    output logic                                 o_frame_done,      // end slot of a counted frame
+    output logic                                 o_dup_idle
+);
+
+  localparam int RES_W = $clog2(RES_DEPTH);
+  localparam int DUP_FIFO_W = $clog2(DUP_FIFO_DEPTH);
+  localparam int PEND_W = $clog2(PEND_DEPTH);
+  localparam int RSV_COUNT_W = $clog2(MAX_RSV + 1);
+
+  typedef struct packed {
+    logic                  is_copy;        // else the end slot of a frame
+    logic                  gated;
+    dup_bit_e              dup_bit;
+    logic [EVENT_ID_W-1:0] event_id;
+    logic                  known;          // outcome known
+    logic                  pass;           // commit, else cancel
+    logic                  release_valid;
+    handle_t               handle;
+    logic                  counted;
+  } res_entry_t;
+
+  typedef struct packed {
+    dup_req_t              req;
+    logic                  gated;
+    logic [EVENT_ID_W-1:0] event_id;
+  } dup_entry_t;
+
+  typedef struct packed {
+    logic [DUP_TAG_W-1:0]  tag;
+    logic                  gated;
+    logic [EVENT_ID_W-1:0] event_id;
+  } pend_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // ISSUE
+  // ---------------------------------------------------------------------------
+  event_t                   issue_r;
+  logic                     issue_valid_r;
+  logic   [            1:0] sent_r;
+  logic                     remain0;
+  logic                     remain1;
+  logic                     slot_copy;
+  logic                     slot_index;
+  logic                     slot_last;
+  logic                     slot_go;
+  logic   [RSV_COUNT_W-1:0] rsv_count_r;
+  logic   [        RES_W:0] res_count_r;
+  logic   [   DUP_FIFO_W:0] dup_count_r;
+  logic                     d_valid_r;
+
+  assign remain0 = issue_r.copy[0].valid && !sent_r[0];
+  assign remain1 = issue_r.copy[1].valid && !sent_r[1];
+  assign slot_copy = remain0 || remain1;
+  assign slot_index = !remain0;
+  assign slot_last = slot_copy ? !((remain0 && remain1) || issue_r.frame_end) : 1'b1;
+
+  // Stall on the reservation limit, and while a slot issued now could find the
+  // result queue or the request FIFO full when it lands next cycle.
+  assign slot_go = issue_valid_r
+      && (!slot_copy || (rsv_count_r < RSV_COUNT_W'(MAX_RSV)))
+      && ((res_count_r + (RES_W + 1)'(d_valid_r)) < (RES_W + 1)'(RES_DEPTH))
+      && ((dup_count_r + (DUP_FIFO_W + 1)'(d_valid_r)) < (DUP_FIFO_W + 1)'(DUP_FIFO_DEPTH - 1));
+
+  assign o_event_ready = !issue_valid_r || (slot_go && slot_last);
+  assign o_rsv_valid = slot_go && slot_copy;
+  assign o_rsv_req = issue_r.copy[slot_index].req;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_valid_r <= 1'b0;
+      sent_r        <= '0;
+    end else if (o_event_ready) begin
+      issue_valid_r <= i_event_valid;
+      sent_r        <= '0;
+    end else if (slot_go) begin
+      sent_r[slot_index] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_event_ready && i_event_valid) begin
+      issue_r <= i_event;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RESERVATION RESULT
+  // ---------------------------------------------------------------------------
+  logic                        d_copy_r;
+  logic                        d_last_r;
+  logic                        d_gated_r;
+  dup_bit_e                    d_dup_bit_r;
+  logic                        d_release_r;
+  handle_t                     d_handle_r;
+  logic                        d_counted_r;
+  logic                        d_fixed_r;
+  dup_bits_t                   d_fixed_mask_r;
+  logic       [     MAC_W-1:0] d_sa_r;
+  logic       [     SEQ_W-1:0] d_seq_r;
+  dup_bits_t                   acc_mask_r;
+  dup_bits_t                   slot_mask;
+  dup_bits_t                   gated_mask;
+  dup_bits_t                   final_mask;
+  logic                        d_ok;
+  logic                        res_push;
+  res_entry_t                  res_push_entry;
+  logic                        dup_push_event;
+  logic       [EVENT_ID_W-1:0] event_id_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_valid_r <= 1'b0;
+      d_copy_r  <= 1'b0;
+      d_last_r  <= 1'b0;
+    end else begin
+      d_valid_r <= slot_go;
+      d_copy_r  <= slot_copy;
+      d_last_r  <= slot_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (slot_go) begin
+      d_gated_r      <= issue_r.copy[slot_index].gated;
+      d_dup_bit_r    <= issue_r.copy[slot_index].dup_bit;
+      d_release_r    <= issue_r.release_valid;
+      d_handle_r     <= issue_r.handle;
+      d_counted_r    <= issue_r.counted;
+      d_fixed_r      <= issue_r.fixed_valid;
+      d_fixed_mask_r <= issue_r.fixed_mask;
+      d_sa_r         <= issue_r.sa;
+      d_seq_r        <= issue_r.seq;
+    end
+  end
+
+  assign d_ok = i_rsv_done && i_rsv_ok;
+
+  always_comb begin
+    slot_mask = '0;
+    if (d_ok && d_gated_r) begin
+      slot_mask = dup_mask(d_dup_bit_r);
+    end
+  end
+
+  assign gated_mask = acc_mask_r | slot_mask;
+  assign final_mask = gated_mask | (d_fixed_r ? d_fixed_mask_r : '0);
+  assign dup_push_event = d_valid_r && d_last_r && (final_mask != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_mask_r <= '0;
+      event_id_r <= '0;
+    end else if (d_valid_r) begin
+      acc_mask_r <= d_last_r ? '0 : gated_mask;
+      if (d_last_r && (gated_mask != '0)) begin
+        event_id_r <= event_id_r + 1'b1;
+      end
+    end
+  end
+
+  assign res_push = d_valid_r && (!d_copy_r || d_ok);
+
+  always_comb begin
+    res_push_entry               = '0;
+    res_push_entry.is_copy       = d_copy_r;
+    res_push_entry.gated         = d_gated_r;
+    res_push_entry.dup_bit       = d_dup_bit_r;
+    res_push_entry.event_id      = event_id_r;
+    res_push_entry.known         = !d_copy_r || !d_gated_r;
+    res_push_entry.pass          = 1'b1;
+    res_push_entry.release_valid = d_release_r;
+    res_push_entry.handle        = d_handle_r;
+    res_push_entry.counted       = d_counted_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // DUPLICATE REQUESTS
+  // ---------------------------------------------------------------------------
+  dup_entry_t [DUP_FIFO_DEPTH-1:0]            dup_fifo_r;
+  logic       [    DUP_FIFO_W-1:0]            dup_wr_r;
+  logic       [    DUP_FIFO_W-1:0]            dup_rd_r;
+  logic                                       dup_push;
+  logic                                       dup_pop;
+  dup_entry_t                                 dup_push_entry;
+  logic       [     DUP_TAG_W-1:0]            tag_r;
+  logic       [      NUM_RING-1:0]            clear_valid_r;
+  logic       [      NUM_RING-1:0][MAC_W-1:0] clear_sa_r;
+  logic       [      NUM_RING-1:0][SEQ_W-1:0] clear_seq_r;
+  logic                                       clear_take;
+  logic                                       clear_index;
+
+  // CUT-THROUGH CLEARS
+  assign clear_index = !clear_valid_r[0];
+  assign clear_take = (|clear_valid_r) && !dup_push_event
+      && (dup_count_r < (DUP_FIFO_W + 1)'(DUP_FIFO_DEPTH));
+
+  for (genvar p = 0; p < NUM_RING; p++) begin : g_clear
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        clear_valid_r[p] <= 1'b0;
+      end else if (i_cut_end[p] && i_cut_end_bad[p]) begin
+        clear_valid_r[p] <= 1'b1;
+      end else if (clear_take && (clear_index == 1'(p))) begin
+        clear_valid_r[p] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_cut_end[p] && i_cut_end_bad[p]) begin
+        clear_sa_r[p]  <= i_cut_end_sa[p];
+        clear_seq_r[p] <= i_cut_end_seq[p];
+      end
+    end
+  end
+
+  always_comb begin
+    dup_push_entry         = '0;
+    dup_push_entry.req.tag = tag_r;
+    if (dup_push_event) begin
+      dup_push_entry.req.mac  = d_sa_r;
+      dup_push_entry.req.seq  = d_seq_r;
+      dup_push_entry.req.mask = final_mask;
+      dup_push_entry.req.op   = DUP_OP_SET;
+      dup_push_entry.gated    = (gated_mask != '0);
+      dup_push_entry.event_id = event_id_r;
+    end else begin
+      dup_push_entry.req.mac  = clear_sa_r[clear_index];
+      dup_push_entry.req.seq  = clear_seq_r[clear_index];
+      dup_push_entry.req.op   = DUP_OP_CLEAR;
+      dup_push_entry.req.mask = clear_index ? 3'b010 : 3'b001;
+    end
+  end
+
+  assign dup_push = dup_push_event || clear_take;
+  assign dup_pop = o_dup_req_valid && i_dup_req_ready;
+  assign o_dup_req_valid = (dup_count_r != '0);
+  assign o_dup_req = dup_fifo_r[dup_rd_r].req;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dup_wr_r    <= '0;
+      dup_rd_r    <= '0;
+      dup_count_r <= '0;
+      tag_r       <= '0;
+    end else begin
+      if (dup_push) begin
+        dup_wr_r <= dup_wr_r + 1'b1;
+        tag_r    <= tag_r + 1'b1;
+      end
+      if (dup_pop) begin
+        dup_rd_r <= dup_rd_r + 1'b1;
+      end
+      dup_count_r <= dup_count_r + (DUP_FIFO_W + 1)'(dup_push) - (DUP_FIFO_W + 1)'(dup_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dup_push) begin
+      dup_fifo_r[dup_wr_r] <= dup_push_entry;
+    end
+  end
+
+  // RESPONSES
+  pend_entry_t [PEND_DEPTH-1:0] pend_r;
+  logic        [    PEND_W-1:0] pend_wr_r;
+  logic        [    PEND_W-1:0] pend_rd_r;
+  logic        [      PEND_W:0] pend_count_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // tag is checked by the assertions only
+  pend_entry_t                  pend_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         rsp_gated;
+
+  assign pend_head = pend_r[pend_rd_r];
+  assign rsp_gated = i_dup_rsp_valid && pend_head.gated;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_wr_r    <= '0;
+      pend_rd_r    <= '0;
+      pend_count_r <= '0;
+    end else begin
+      if (dup_pop) begin
+        pend_wr_r <= pend_wr_r + 1'b1;
+      end
+      if (i_dup_rsp_valid) begin
+        pend_rd_r <= pend_rd_r + 1'b1;
+      end
+      pend_count_r <= pend_count_r + (PEND_W + 1)'(dup_pop) - (PEND_W + 1)'(i_dup_rsp_valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dup_pop) begin
+      pend_r[pend_wr_r].tag      <= dup_fifo_r[dup_rd_r].req.tag;
+      pend_r[pend_wr_r].gated    <= dup_fifo_r[dup_rd_r].gated;
+      pend_r[pend_wr_r].event_id <= dup_fifo_r[dup_rd_r].event_id;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RESULT QUEUE
+  // ---------------------------------------------------------------------------
+  res_entry_t [RES_DEPTH-1:0] res_r;
+  logic       [    RES_W-1:0] res_wr_r;
+  logic       [    RES_W-1:0] res_rd_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // wait fields of the head are not needed once it is known
+  res_entry_t                 res_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       res_pop;
+
+  assign res_head = res_r[res_rd_r];
+  assign res_pop  = (res_count_r != '0) && res_head.known;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_wr_r    <= '0;
+      res_rd_r    <= '0;
+      res_count_r <= '0;
+    end else begin
+      if (res_push) begin
+        res_wr_r <= res_wr_r + 1'b1;
+      end
+      if (res_pop) begin
+        res_rd_r <= res_rd_r + 1'b1;
+      end
+      res_count_r <= res_count_r + (RES_W + 1)'(res_push) - (RES_W + 1)'(res_pop);
+    end
+  end
+
+  // A response updates every waiting copy of its event at once.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_r <= '0;
+    end else begin
+      for (int e = 0; e < RES_DEPTH; e++) begin
+        if (res_push && (res_wr_r == RES_W'(e))) begin
+          res_r[e] <= res_push_entry;
+        end else if (rsp_gated && res_r[e].is_copy && res_r[e].gated && !res_r[e].known
+                     && (res_r[e].event_id == pend_head.event_id)) begin
+          res_r[e].known <= 1'b1;
+          res_r[e].pass  <= (i_dup_rsp.old_bits & dup_mask(res_r[e].dup_bit)) == '0;
+        end
+      end
+    end
+  end
+
+  assign o_enq_commit = res_pop && res_head.is_copy && res_head.pass;
+  assign o_enq_cancel = res_pop && res_head.is_copy && !res_head.pass;
+  assign o_release_valid = res_pop && !res_head.is_copy && res_head.release_valid;
+  assign o_release_handle = res_head.handle;
+  assign o_frame_done = res_pop && !res_head.is_copy && res_head.counted;
+  assign o_fwd_discard = o_enq_cancel && (res_head.dup_bit != BIT_DELIV);
+  assign o_deliv_discard = o_enq_cancel && (res_head.dup_bit == BIT_DELIV);
+
+  // RESERVATION COUNT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsv_count_r <= '0;
+    end else begin
+      rsv_count_r <= rsv_count_r + RSV_COUNT_W'(o_rsv_valid)
+          - RSV_COUNT_W'(i_rsv_done && !i_rsv_ok)
+          - RSV_COUNT_W'(o_enq_commit || o_enq_cancel);
+    end
+  end
+
+  assign o_dup_idle = (dup_count_r == '0) && (pend_count_r == '0);
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_rsv_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsv_count_r <= RSV_COUNT_W'(MAX_RSV));
+  a_rsv_done_timing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsv_done == (d_valid_r && d_copy_r));
+  a_commit_has_rsv :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_enq_commit || o_enq_cancel) |-> (rsv_count_r != '0));
+  a_commit_or_cancel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_enq_commit && o_enq_cancel));
+  a_dup_tag_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dup_rsp_valid |-> ((pend_count_r != '0) && (i_dup_rsp.tag == pend_head.tag)));
+  a_dup_fifo_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dup_push |-> (dup_count_r < (DUP_FIFO_W + 1)'(DUP_FIFO_DEPTH)) || dup_pop);
+  a_pend_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dup_pop |-> (pend_count_r < (PEND_W + 1)'(PEND_DEPTH)) || i_dup_rsp_valid);
+  a_res_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      res_push |-> (res_count_r < (RES_W + 1)'(RES_DEPTH)) || res_pop);
+  a_dup_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_dup_req_valid && !i_dup_req_ready) |=> o_dup_req_valid && $stable(
+      o_dup_req
+  ));
+  a_clear_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_cut_end[0] && i_cut_end_bad[0]) |-> (!clear_valid_r[0] || (clear_take && !clear_index)));
+  a_clear_not_lost_b :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_cut_end[1] && i_cut_end_bad[1])
+      |-> (!clear_valid_r[1] || (clear_take && clear_index)));
+  a_no_interlink_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cut_end[PORT_C]);
+  a_event_has_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event_valid |-> (i_event.frame_end || i_event.copy[0].valid || i_event.copy[1].valid));
+`endif
+
+endmodule

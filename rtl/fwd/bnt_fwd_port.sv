@@ -1,0 +1,485 @@
+// Frame tracking, header decision and end-of-frame copy set of one ingress port.
+module bnt_fwd_port
+  import bnt_pkg::*;
+  import bnt_cfg_pkg::*;
+  import bnt_fwd_pkg::*;
+#(
+    parameter port_e PORT = PORT_A
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // shared configuration record
+    input  cfg_t                      i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [  NUM_RING-1:0] i_link_up,
+    input  mode_e                     i_mode,          // active mode
+    input  logic     [           2:0] i_net_id,
+    input  logic                      i_lan_b,
+    input  logic                      i_busy,          // transition running
+    input  logic                      i_wr_start,
+    input  logic                      i_wr_admit,
+    input  handle_t                   i_wr_handle,
+    /* verilator lint_off UNUSEDSIGNAL */  // timestamp and PTP fields are for the clock units
+    input  hdr_rec_t                  i_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      i_hdr_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // port field is checked by the assertions only
+    input  eof_rec_t                  i_eof,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      i_eof_valid,
+    input  logic     [NUM_EGRESS-1:0] i_egress_idle,
+    output logic     [     MAC_W-1:0] o_lookup_sa,
+    output logic     [     MAC_W-1:0] o_lookup_da,
+    input  logic                      i_sa_proxy,
+    input  logic                      i_da_proxy,
+    input  logic     [     SEQ_W-1:0] i_own_seq,
+    output logic                      o_own_seq_take,
+    output logic                      o_learn_valid,
+    output logic     [     MAC_W-1:0] o_learn_mac,
+    output logic                      o_cut_valid,
+    output event_t                    o_cut_event,
+    input  logic                      i_cut_ready,
+    output logic                      o_eof_valid,
+    output event_t                    o_eof_event,
+    input  logic                      i_eof_ready,
+    output logic                      o_counted,       // decided outside a transition
+    output logic                      o_own_drop,
+    output logic                      o_wrong_lan,
+    output logic                      o_mode_drop,
+    output logic                      o_untagged
+);
+
+  localparam bit RING = (PORT != PORT_C);
+  localparam port_e OTHER = (PORT == PORT_A) ? PORT_B : PORT_A;
+  localparam int OTHER_INDEX = (PORT == PORT_A) ? 1 : 0;
+  localparam dup_bit_e OTHER_BIT = (PORT == PORT_A) ? BIT_FWD_B : BIT_FWD_A;
+  localparam logic [3:0] PORT_LAN = (PORT == PORT_B) ? LAN_ID_B : LAN_ID_A;
+  localparam logic [43:0] LINK_LOCAL_PREFIX = 44'h0180C20000_0;
+  localparam int GROUP_BIT = MAC_W - 8;
+  localparam logic [PRIO_W-1:0] PRIO_TOP = '1;
+
+  // ---------------------------------------------------------------------------
+  // FRAME CONTEXTS
+  // ---------------------------------------------------------------------------
+  frame_ctx_t [CTX_DEPTH-1:0] ctx_r;
+  logic       [      CTX_W:0] start_ptr_r;
+  logic       [      CTX_W:0] hdr_ptr_r;
+  logic       [      CTX_W:0] eof_ptr_r;
+  frame_ctx_t                 hdr_ctx;
+  frame_ctx_t                 eof_ctx;
+  logic                       hdr_fire;
+  logic                       eof_fire;
+
+  assign eof_ctx = ctx_r[eof_ptr_r[CTX_W-1:0]];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_ptr_r <= '0;
+      hdr_ptr_r   <= '0;
+      eof_ptr_r   <= '0;
+    end else begin
+      if (i_wr_start) begin
+        start_ptr_r <= start_ptr_r + 1'b1;
+      end
+      if (hdr_fire) begin
+        hdr_ptr_r <= hdr_ptr_r + 1'b1;
+      end
+      if (eof_fire) begin
+        eof_ptr_r <= eof_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_r <= '0;
+    end else begin
+      if (i_wr_start) begin
+        ctx_r[start_ptr_r[CTX_W-1:0]].admit  <= i_wr_admit;
+        ctx_r[start_ptr_r[CTX_W-1:0]].handle <= i_wr_handle;
+      end
+      if (hdr_fire) begin
+        ctx_r[hdr_ptr_r[CTX_W-1:0]] <= hdr_ctx;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // HEADER DECISION
+  // ---------------------------------------------------------------------------
+  hdr_fields_t hdr_r;
+  logic        hdr_valid_r;
+  logic        addressed;
+  logic        da_own;
+  logic        hsr_mode;
+  logic        own_frame;
+  logic        sole_destination;
+  logic        da_link_local;
+  logic        runt;
+  logic        top_class;
+  logic        fwd_ok;
+  logic        cut;
+  logic        admit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_valid_r <= 1'b0;
+    end else begin
+      hdr_valid_r <= i_hdr_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_hdr_valid) begin
+      hdr_r.da         <= i_hdr.da;
+      hdr_r.sa         <= i_hdr.sa;
+      hdr_r.vlan       <= i_hdr.vlan;
+      hdr_r.pcp        <= i_hdr.pcp;
+      hdr_r.hsr        <= i_hdr.hsr;
+      hdr_r.hsr_net_id <= i_hdr.hsr_path[3:1];
+      hdr_r.hsr_seq    <= i_hdr.hsr_seq;
+      hdr_r.cls        <= i_hdr.cls;
+      hdr_r.in_sec     <= i_hdr.ts.tod.sec[15:0];
+      hdr_r.in_ns      <= i_hdr.ts.tod.ns;
+    end
+  end
+
+  bnt_addr_filter u_filter (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_da       (hdr_r.da),
+      .i_own_mac  (i_cfg.own_mac),
+      .i_promisc  (i_cfg.promisc),
+      .i_all_multi(i_cfg.all_multi),
+      .i_mcast    (i_cfg.mcast),
+      .o_accept   (addressed),
+      .o_own      (da_own)
+  );
+
+  assign o_lookup_sa = hdr_r.sa;
+  assign o_lookup_da = hdr_r.da;
+  assign hdr_fire = hdr_valid_r;
+  assign o_counted = hdr_fire && !i_busy;
+  assign admit = ctx_r[hdr_ptr_r[CTX_W-1:0]].admit;
+
+  assign hsr_mode = (i_mode != MODE_DANP);
+  assign runt = (hdr_r.cls == CLASS_RUNT);
+  assign da_link_local = (hdr_r.da[MAC_W-1:4] == LINK_LOCAL_PREFIX);
+  assign sole_destination = da_own
+      || ((i_mode == MODE_HSR_SAN) && !hdr_r.da[GROUP_BIT] && i_da_proxy);
+  assign top_class = (hdr_r.cls == CLASS_PTP_EVENT)
+      || (hdr_r.cls == CLASS_PTP_GENERAL)
+      || (hdr_r.cls == CLASS_PDELAY)
+      || (hdr_r.cls == CLASS_SUPERVISION);
+
+  // Untagged frames in HSR modes are not checked for an own source.
+  always_comb begin
+    own_frame = 1'b0;
+    if (RING) begin
+      if (i_mode == MODE_DANP) begin
+        own_frame = (hdr_r.sa == i_cfg.own_mac);
+      end else if (hdr_r.hsr) begin
+        own_frame = (hdr_r.sa == i_cfg.own_mac) || ((i_mode == MODE_HSR_SAN) && i_sa_proxy);
+      end
+    end
+  end
+
+  assign fwd_ok = RING && hsr_mode && hdr_r.hsr && !own_frame && !sole_destination
+      && !da_link_local && (hdr_r.cls != CLASS_PDELAY) && !runt;
+  // A cut-through decision while the previous one still waits for the arbiter
+  // goes store-and-forward instead, so no decision is lost.
+  assign cut = fwd_ok && !i_busy && admit
+      && i_cfg.port_en[OTHER_INDEX] && i_link_up[OTHER_INDEX] && i_egress_idle[OTHER_INDEX]
+      && (i_cfg.speed_a == i_cfg.speed_b) && !o_cut_valid;
+
+  always_comb begin
+    hdr_ctx = ctx_r[hdr_ptr_r[CTX_W-1:0]];
+    hdr_ctx.counted = !i_busy;
+    hdr_ctx.drop = i_busy || own_frame;
+    hdr_ctx.mode = i_mode;
+    hdr_ctx.net_id = i_net_id;
+    hdr_ctx.lan_b = i_lan_b;
+    hdr_ctx.sa = hdr_r.sa;
+    hdr_ctx.hsr_seq = hdr_r.hsr_seq;
+    hdr_ctx.hsr = hdr_r.hsr;
+    hdr_ctx.vlan = hdr_r.vlan;
+    hdr_ctx.prio = top_class ? PRIO_TOP : (hdr_r.vlan ? hdr_r.pcp : i_cfg.default_pcp);
+    hdr_ctx.cls = hdr_r.cls;
+    hdr_ctx.in_sec = hdr_r.in_sec;
+    hdr_ctx.in_ns = hdr_r.in_ns;
+    hdr_ctx.fwd_ok = fwd_ok;
+    hdr_ctx.cut = cut;
+    hdr_ctx.deliver_ok = addressed && (hdr_r.cls != CLASS_PDELAY) && !runt
+        && !(RING && (i_mode == MODE_HSR_PRP) && hdr_r.hsr && (hdr_r.hsr_net_id == i_net_id));
+  end
+
+  // HEADER STROBES
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_own_drop  <= 1'b0;
+      o_mode_drop <= 1'b0;
+      o_untagged  <= 1'b0;
+    end else begin
+      o_own_drop  <= hdr_fire && !i_busy && own_frame;
+      o_mode_drop <= hdr_fire && i_busy && admit;
+      o_untagged  <= hdr_fire && !i_busy && RING && hsr_mode && !hdr_r.hsr && !runt;
+    end
+  end
+
+  // CUT-THROUGH COPY
+  event_t cut_event;
+
+  always_comb begin
+    cut_event                            = '0;
+    cut_event.copy[0].valid              = 1'b1;
+    cut_event.copy[0].gated              = 1'b1;
+    cut_event.copy[0].dup_bit            = OTHER_BIT;
+    cut_event.copy[0].req.port           = OTHER;
+    cut_event.copy[0].req.prio           = hdr_ctx.prio;
+    cut_event.copy[0].req.transit        = 1'b1;
+    cut_event.copy[0].req.desc.handle    = hdr_ctx.handle;
+    cut_event.copy[0].req.desc.in_port   = PORT;
+    cut_event.copy[0].req.desc.cls       = hdr_r.cls;
+    cut_event.copy[0].req.desc.cut       = 1'b1;
+    cut_event.copy[0].req.desc.edit.vlan = hdr_r.vlan;
+    cut_event.copy[0].req.desc.in_sec    = hdr_ctx.in_sec;
+    cut_event.copy[0].req.desc.in_ns     = hdr_ctx.in_ns;
+    cut_event.sa                         = hdr_r.sa;
+    cut_event.seq                        = hdr_r.hsr_seq;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cut_valid <= 1'b0;
+    end else if (hdr_fire && cut) begin
+      o_cut_valid <= 1'b1;
+    end else if (i_cut_ready) begin
+      o_cut_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hdr_fire && !o_cut_valid) begin
+      o_cut_event <= cut_event;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // END OF FRAME
+  // ---------------------------------------------------------------------------
+  eof_fields_t [CTX_DEPTH-1:0] end_r;  // end records waiting for their frame's turn
+  logic        [CTX_DEPTH-1:0] ended_r;
+  logic        [      CTX_W:0] end_ptr_r;
+  eof_fields_t                 eof_r;
+  logic                        eof_hsr_mode;
+  logic                        good;
+  logic                        live;
+  logic                        rct_match;
+  logic                        own_number;
+  logic                        link_a;
+  logic                        link_b;
+  logic                        link_other;
+  event_t                      eof_event;
+  edit_t                       edit_base;
+
+  assign eof_r = end_r[eof_ptr_r[CTX_W-1:0]];
+  assign eof_fire = ended_r[eof_ptr_r[CTX_W-1:0]] && (eof_ptr_r != hdr_ptr_r)
+      && !o_eof_valid && !o_cut_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_ptr_r <= '0;
+      ended_r   <= '0;
+    end else begin
+      if (i_eof_valid) begin
+        end_ptr_r                     <= end_ptr_r + 1'b1;
+        ended_r[end_ptr_r[CTX_W-1:0]] <= 1'b1;
+      end
+      if (eof_fire) begin
+        ended_r[eof_ptr_r[CTX_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_eof_valid) begin
+      end_r[end_ptr_r[CTX_W-1:0]].len         <= i_eof.len;
+      end_r[end_ptr_r[CTX_W-1:0]].status      <= i_eof.status;
+      end_r[end_ptr_r[CTX_W-1:0]].hsr_lsdu_ok <= i_eof.hsr_lsdu_ok;
+      end_r[end_ptr_r[CTX_W-1:0]].rct         <= i_eof.rct;
+      end_r[end_ptr_r[CTX_W-1:0]].rct_seq     <= i_eof.rct_seq;
+      end_r[end_ptr_r[CTX_W-1:0]].rct_lan     <= i_eof.rct_lan;
+    end
+  end
+
+  assign eof_hsr_mode = (eof_ctx.mode != MODE_DANP);
+  assign good = (eof_r.status == '0) && !(eof_hsr_mode && eof_ctx.hsr && !eof_r.hsr_lsdu_ok);
+  assign live = eof_ctx.admit && !eof_ctx.drop && good;
+  assign rct_match = eof_r.rct && (eof_r.rct_lan == PORT_LAN);
+  assign link_a = i_cfg.port_en[0] && i_link_up[0];
+  assign link_b = i_cfg.port_en[1] && i_link_up[1];
+  assign link_other = (OTHER_INDEX == 0) ? link_a : link_b;
+  assign own_number = !((eof_ctx.mode == MODE_HSR_PRP) && eof_r.rct);
+
+  always_comb begin
+    edit_base      = '0;
+    edit_base.vlan = eof_ctx.vlan;
+  end
+
+  always_comb begin
+    eof_event               = '0;
+    eof_event.frame_end     = 1'b1;
+    eof_event.counted       = eof_ctx.counted;
+    eof_event.release_valid = eof_ctx.admit;
+    eof_event.handle        = eof_ctx.handle;
+    eof_event.sa            = eof_ctx.sa;
+    eof_event.seq           = eof_ctx.hsr_seq;
+
+    for (int c = 0; c < 2; c++) begin
+      eof_event.copy[c].req.prio         = eof_ctx.prio;
+      eof_event.copy[c].req.desc.handle  = eof_ctx.handle;
+      eof_event.copy[c].req.desc.in_port = PORT;
+      eof_event.copy[c].req.desc.cls     = eof_ctx.cls;
+      eof_event.copy[c].req.desc.len     = eof_r.len;
+      eof_event.copy[c].req.desc.edit    = edit_base;
+      eof_event.copy[c].req.desc.in_sec  = eof_ctx.in_sec;
+      eof_event.copy[c].req.desc.in_ns   = eof_ctx.in_ns;
+    end
+
+    if (RING) begin
+      // copy 0 forwards store-and-forward, copy 1 delivers to the interlink
+      eof_event.copy[0].req.port    = OTHER;
+      eof_event.copy[0].req.transit = 1'b1;
+      eof_event.copy[0].dup_bit     = OTHER_BIT;
+      eof_event.copy[1].req.port    = PORT_C;
+      eof_event.copy[1].dup_bit     = BIT_DELIV;
+      if (eof_hsr_mode) begin
+        eof_event.copy[0].valid = live && eof_ctx.fwd_ok && !eof_ctx.cut && link_other;
+        eof_event.copy[0].gated = 1'b1;
+        eof_event.copy[1].valid = live && eof_ctx.deliver_ok && i_cfg.port_en[2];
+        eof_event.copy[1].gated = eof_ctx.hsr;
+        if (eof_ctx.hsr) begin
+          eof_event.copy[1].req.desc.edit.tag_op = TAG_REMOVE;
+          if (eof_ctx.mode == MODE_HSR_PRP) begin
+            eof_event.copy[1].req.desc.edit.rct_op  = RCT_APPEND;
+            eof_event.copy[1].req.desc.edit.seq     = eof_ctx.hsr_seq;
+            eof_event.copy[1].req.desc.edit.rct_lan = eof_ctx.lan_b ? LAN_ID_B : LAN_ID_A;
+          end
+        end
+      end else begin
+        eof_event.copy[1].valid = live && eof_ctx.deliver_ok && i_cfg.port_en[2];
+        eof_event.copy[1].gated = rct_match;
+        eof_event.seq           = eof_r.rct_seq;
+        if (rct_match) begin
+          eof_event.copy[1].req.desc.edit.rct_op = RCT_REMOVE;
+        end
+      end
+    end else begin
+      // copy 0 goes to ring port A, copy 1 to ring port B
+      eof_event.copy[0].req.port = PORT_A;
+      eof_event.copy[0].dup_bit  = BIT_FWD_A;
+      eof_event.copy[0].valid    = live && link_a;
+      eof_event.copy[1].req.port = PORT_B;
+      eof_event.copy[1].dup_bit  = BIT_FWD_B;
+      eof_event.copy[1].valid    = live && link_b;
+      for (int c = 0; c < 2; c++) begin
+        eof_event.copy[c].gated = !own_number;
+        if (eof_ctx.mode == MODE_DANP) begin
+          eof_event.copy[c].req.desc.edit.rct_op  = RCT_APPEND;
+          eof_event.copy[c].req.desc.edit.seq     = i_own_seq;
+          eof_event.copy[c].req.desc.edit.rct_lan = (c == 0) ? LAN_ID_A : LAN_ID_B;
+        end else begin
+          eof_event.copy[c].req.desc.edit.tag_op = TAG_INSERT;
+          if (own_number) begin
+            eof_event.copy[c].req.desc.edit.seq = i_own_seq;
+          end else begin
+            eof_event.copy[c].req.desc.edit.seq      = eof_r.rct_seq;
+            eof_event.copy[c].req.desc.edit.tag_path = {eof_ctx.net_id, eof_ctx.lan_b};
+            eof_event.copy[c].req.desc.edit.rct_op   = RCT_REMOVE;
+          end
+        end
+      end
+      eof_event.seq         = own_number ? i_own_seq : eof_r.rct_seq;
+      eof_event.fixed_valid = own_number && (eof_event.copy[0].valid || eof_event.copy[1].valid);
+      eof_event.fixed_mask  = '1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_eof_valid <= 1'b0;
+    end else if (eof_fire) begin
+      o_eof_valid <= 1'b1;
+    end else if (i_eof_ready) begin
+      o_eof_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (eof_fire) begin
+      o_eof_event <= eof_event;
+    end
+  end
+
+  // END STROBES
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_wrong_lan    <= 1'b0;
+      o_own_seq_take <= 1'b0;
+      o_learn_valid  <= 1'b0;
+    end else begin
+      o_wrong_lan <= eof_fire && RING && (eof_ctx.mode == MODE_DANP) && eof_ctx.counted
+          && eof_r.rct && !rct_match && (eof_r.status == '0);
+      o_own_seq_take <= eof_fire && !RING && eof_event.fixed_valid;
+      o_learn_valid <= eof_fire && !RING && live && (eof_ctx.mode == MODE_HSR_SAN);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (eof_fire) begin
+      o_learn_mac <= eof_ctx.sa;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [MAC_W-1:0] own_mac_seen_r[CTX_DEPTH];  // own MAC at each frame's header
+
+  always_ff @(posedge i_clk) begin
+    if (hdr_fire) begin
+      own_mac_seen_r[hdr_ptr_r[CTX_W-1:0]] <= i_cfg.own_mac;
+    end
+  end
+
+  a_ctx_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_start |-> (start_ptr_r - eof_ptr_r) != (CTX_W + 1)'(CTX_DEPTH));
+  a_hdr_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_fire |-> (hdr_ptr_r != start_ptr_r));
+  a_end_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_eof_valid |-> (end_ptr_r != start_ptr_r));
+  a_eof_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eof_valid |-> (i_eof.port == PORT));
+  a_hdr_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hdr_valid |-> (i_hdr.port == PORT));
+  a_cut_not_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (hdr_fire && cut) |-> (hdr_r.sa != i_cfg.own_mac));
+  a_forward_not_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (eof_fire && RING && eof_event.copy[0].valid)
+      |-> (eof_ctx.sa != own_mac_seen_r[eof_ptr_r[CTX_W-1:0]]));
+  a_no_copy_unadmitted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (eof_fire && !eof_ctx.admit) |-> !(eof_event.copy[0].valid || eof_event.copy[1].valid));
+  a_event_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_eof_valid && !i_eof_ready) |=> o_eof_valid && $stable(
+      o_eof_event
+  ));
+`endif
+
+endmodule
