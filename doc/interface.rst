@@ -1,0 +1,1067 @@
+=========================================
+Bitternut-HSR interface specification
+=========================================
+
+This is what ``bnt_node`` shows at its ports and registers. The behavior
+behind it is described in the Bitternut-HSR specification.
+
+Conventions
+===========
+
+- Byte n of a frame is the n-th byte on the wire after the SFD, counting
+  from 0. Multi-byte fields are big-endian on the wire (first byte most
+  significant).
+- Frame length is counted in bytes without FCS. On the wire a frame is four
+  bytes longer.
+- The FCS never crosses the interlink. Ring receive MACs check and strip it,
+  and ring transmit MACs regenerate it.
+- A stream fires in a cycle in which its valid and ready are both high.
+  Once valid, data is held stable until it fires, and valid never drops
+  before firing.
+- Every output is driven directly by a flop of its own clock domain.
+- While a domain is in reset, no port behind it accepts a transfer.
+
+Top-level ports
+===============
+
+Core and registers
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 14 44
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Timing and use
+   * - ``i_clk``
+     - in
+     - 1
+     - core
+     - 384 MHz core clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - core
+     - synchronous, active low
+   * - ``i_s_axil_awaddr``
+     - in
+     - 16
+     - core
+     - byte address, sampled when AW fires
+   * - ``i_s_axil_awvalid``
+     - in
+     - 1
+     - core
+     -
+   * - ``o_s_axil_awready``
+     - out
+     - 1
+     - core
+     - low in reset
+   * - ``i_s_axil_wdata``
+     - in
+     - 32
+     - core
+     - sampled when W fires
+   * - ``i_s_axil_wstrb``
+     - in
+     - 4
+     - core
+     - bytes with a low strobe are not written
+   * - ``i_s_axil_wvalid``
+     - in
+     - 1
+     - core
+     -
+   * - ``o_s_axil_wready``
+     - out
+     - 1
+     - core
+     - low in reset
+   * - ``o_s_axil_bresp``
+     - out
+     - 2
+     - core
+     - always 0 (OKAY)
+   * - ``o_s_axil_bvalid``
+     - out
+     - 1
+     - core
+     - at least one cycle after the write commit
+   * - ``i_s_axil_bready``
+     - in
+     - 1
+     - core
+     -
+   * - ``i_s_axil_araddr``
+     - in
+     - 16
+     - core
+     - byte address, sampled when AR fires
+   * - ``i_s_axil_arvalid``
+     - in
+     - 1
+     - core
+     -
+   * - ``o_s_axil_arready``
+     - out
+     - 1
+     - core
+     - low in reset
+   * - ``o_s_axil_rdata``
+     - out
+     - 32
+     - core
+     - value at the start of the AR cycle
+   * - ``o_s_axil_rresp``
+     - out
+     - 2
+     - core
+     - always 0 (OKAY)
+   * - ``o_s_axil_rvalid``
+     - out
+     - 1
+     - core
+     - at least one cycle after AR fires
+   * - ``i_s_axil_rready``
+     - in
+     - 1
+     - core
+     -
+
+Ring ports
+----------
+
+Port B is identical, with ``b`` in place of ``a``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 14 48
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Timing and use
+   * - ``i_a_rx_clk``
+     - in
+     - 1
+     - A rx
+     - 125 MHz at 1 Gb/s, 25 MHz at 100 Mb/s, 2.5 MHz at 10 Mb/s, may stop
+   * - ``i_a_rx_rst_n``
+     - in
+     - 1
+     - A rx
+     - synchronous to ``i_a_rx_clk``, active low
+   * - ``i_a_rxd``
+     - in
+     - 8
+     - A rx
+     - sampled on the rising edge, only [3:0] is used at 100 and 10 Mb/s
+   * - ``i_a_rx_dv``
+     - in
+     - 1
+     - A rx
+     - sampled on the rising edge
+   * - ``i_a_rx_er``
+     - in
+     - 1
+     - A rx
+     - sampled on the rising edge, ignored while ``rx_dv`` is low
+   * - ``i_a_tx_clk``
+     - in
+     - 1
+     - A tx
+     - same rates as the receive clock, independent of it
+   * - ``i_a_tx_rst_n``
+     - in
+     - 1
+     - A tx
+     - synchronous to ``i_a_tx_clk``, active low
+   * - ``o_a_txd``
+     - out
+     - 8
+     - A tx
+     - launched by the rising edge, [7:4] is 0 at 100 and 10 Mb/s
+   * - ``o_a_tx_en``
+     - out
+     - 1
+     - A tx
+     - launched by the rising edge, low while the port crossing is inactive
+   * - ``o_a_tx_er``
+     - out
+     - 1
+     - A tx
+     - high only during the last FCS byte of a bad copy
+   * - ``i_a_link_up``
+     - in
+     - 1
+     - async
+     - from the PHY, synchronized in the core by two flops
+
+At 100 and 10 Mb/s a byte crosses MII as two nibbles, low nibble first. The
+receive MAC accepts any number of preamble bytes 0x55 (at MII speeds at
+least one nibble 0x5) before the SFD. A burst with any other value before
+the SFD, or without SFD, is ignored and counted nowhere. Back-to-back frames are
+received with ``rx_dv`` low for at least four byte times between them.
+
+Interlink
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 10 50
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Timing and use
+   * - ``i_s_axis_tdata``
+     - in
+     - 32
+     - core
+     - byte n of a beat in [8n+7:8n], the first frame byte is in [7:0]
+   * - ``i_s_axis_tkeep``
+     - in
+     - 4
+     - core
+     - all ones except on the last beat
+   * - ``i_s_axis_tvalid``
+     - in
+     - 1
+     - core
+     -
+   * - ``o_s_axis_tready``
+     - out
+     - 1
+     - core
+     - low in reset and during the reboot hold, high with C_EN low
+   * - ``i_s_axis_tlast``
+     - in
+     - 1
+     - core
+     - last beat of a frame
+   * - ``i_s_axis_tuser``
+     - in
+     - 2
+     - core
+     - [0] ABORT on a last beat, [1] SOF on a first beat
+   * - ``o_m_axis_tdata``
+     - out
+     - 32
+     - core
+     - as ``s_axis``
+   * - ``o_m_axis_tkeep``
+     - out
+     - 4
+     - core
+     - as ``s_axis``
+   * - ``o_m_axis_tvalid``
+     - out
+     - 1
+     - core
+     - may be low between beats of one frame
+   * - ``i_m_axis_tready``
+     - in
+     - 1
+     - core
+     - may be low in any cycle
+   * - ``o_m_axis_tlast``
+     - out
+     - 1
+     - core
+     - last beat of a frame
+   * - ``o_m_axis_tuser``
+     - out
+     - 56
+     - core
+     - ``m_tuser_t`` on the first beat, zero on later beats
+
+Time
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 10 52
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Timing and use
+   * - ``o_tod_sec``
+     - out
+     - 48
+     - core
+     - time of day, seconds
+   * - ``o_tod_ns``
+     - out
+     - 30
+     - core
+     - time of day, nanoseconds (below 1,000,000,000)
+   * - ``o_tod_frac``
+     - out
+     - 16
+     - core
+     - time of day, 2^-16 ns
+   * - ``o_pps``
+     - out
+     - 1
+     - core
+     - high from each second boundary for PULSE_WIDTH ns
+   * - ``o_sample_pulse``
+     - out
+     - 1
+     - core
+     - high from each sampling instant for PULSE_WIDTH ns
+   * - ``o_irq``
+     - out
+     - 1
+     - core
+     - level, OR over IRQ_STATUS AND IRQ_ENABLE, one cycle after them
+
+The three time-of-day outputs change together every core cycle and always
+belong to one instant.
+
+Parameter
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``REBOOT_CYCLES``
+     - 192,000,000
+     - core cycles of the reboot hold after a core reset (500 ms)
+
+Interlink framing
+=================
+
+Both directions carry frames without FCS in 32-bit beats.
+
+- ``tuser[1]`` (SOF) is high on the first beat of every frame and low on
+  every other beat.
+- ``tuser[0]`` (ABORT) marks a frame as bad and is sent only on a last
+  beat. The receiver ends the frame at any beat that carries it.
+- ``tkeep`` is all ones on every beat but the last, where it is contiguous
+  from bit 0 (0x0, 0x1, 0x3, 0x7 or 0xF). An empty last beat (0x0) adds no
+  byte.
+
+Receive (``s_axis``)
+--------------------
+
+- After a core reset, and after C_EN rises, beats are discarded until one
+  with SOF.
+- A beat with SOF inside an open frame ends the open frame as truncated
+  (RX_TRUNC) and starts the new one.
+- A beat without SOF outside a frame is discarded and counted nowhere.
+- Any other ``tkeep`` pattern ends the frame as truncated.
+- A frame ended by ABORT counts RX_TRUNC, and its later beats are
+  discarded until the next SOF. A frame of fewer than 60 bytes
+  counts RX_RUNT and one of more than 2,038 bytes RX_OVERSIZE. All three are
+  dropped.
+- With C_EN low, ``o_s_axis_tready`` is high and every beat is discarded
+  uncounted. During the reboot hold ``o_s_axis_tready`` is low whatever
+  C_EN holds.
+- ``o_s_axis_tready`` may be low in any cycle and for any number of cycles.
+
+Transmit (``m_axis``)
+---------------------
+
+- Only good frames are sent, never with ABORT.
+- The first beat carries SOF and the ``m_tuser_t`` below. Later beats
+  carry ``tuser`` 0.
+- The ``tuser`` value is fixed when the first beat is first presented and
+  held until that beat fires.
+- A core reset abandons a frame in transmission without ``tlast``. The
+  receiver recognizes the next frame by its SOF.
+- With C_EN low nothing is delivered.
+
+``m_tuser_t`` layout
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [0]
+     - ``abort``
+     - always 0
+   * - [1]
+     - ``sof``
+     - 1 on the first beat
+   * - [3:2]
+     - ``in_port``
+     - ingress port (0 A, 1 B)
+   * - [7:4]
+     - ``cls``
+     - frame class (``frame_class_e``)
+   * - [37:8]
+     - ``in_ns``
+     - ingress time of day, nanoseconds
+   * - [53:38]
+     - ``in_sec``
+     - ingress time of day, seconds [15:0]
+   * - [55:54]
+     - ``rsvd``
+     - 0
+
+The ingress time is the time of day of the frame's SFD-in instant (see
+`Reference instants`_). When the timestamp of the frame is invalid (its SFD
+pairing mismatched), ``in_ns`` and ``in_sec`` are 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``cls``
+     - Class
+   * - 0
+     - PLAIN
+   * - 1
+     - SUPERVISION
+   * - 2
+     - LINK_LOCAL
+   * - 3
+     - PTP_EVENT
+   * - 4
+     - PTP_GENERAL
+   * - 5
+     - PDELAY (never delivered)
+   * - 6
+     - RUNT (never delivered)
+
+Register interface
+==================
+
+The registers are 32 bits wide on AXI4-Lite in the core domain, at byte
+addresses. The two low address bits are ignored. Unmapped addresses read 0,
+and writes to them are ignored. Every response is OKAY. Writes to read-only
+registers are ignored. Reserved bits read 0 and ignore writes. A byte whose
+``wstrb`` bit is low is left unchanged, and a write-1 action (WS, W1C) in
+that byte does not happen.
+
+The slave handles one write and one read at a time, independently.
+
+- AW and W may fire in the same cycle or in either order. The write commits
+  in the cycle in which the later of the two fires, and its effect is
+  visible from the next cycle. ``awready`` and ``wready`` stay low for a
+  channel that has fired until B fires.
+- A read samples its register at the start of the cycle in which AR fires
+  (the read cycle). ``arready`` stays low until R fires.
+
+Access types: RW read and write, RO read only, W1C write 1 to clear, WS
+write 1 for a one-cycle action (reads 0).
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 14 44
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x424E5448
+     - "BNTH"
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     -
+   * - 0x008
+     - CTRL
+     - WS
+     - 0
+     - [0] CLEAR_COUNTERS
+   * - 0x010
+     - MODE
+     - RW
+     - 0
+     - [1:0] MODE, [6:4] NET_ID, [8] LAN_B
+   * - 0x014
+     - MODE_STATUS
+     - RO
+     - 0
+     - [0] BUSY, [1] DONE, [5:4] ACTIVE_MODE
+   * - 0x018
+     - MAC_LO
+     - RW
+     - 0
+     - own MAC octets 2 to 5, octet 2 in [31:24]
+   * - 0x01C
+     - MAC_HI
+     - RW
+     - 0
+     - [15:0] own MAC octets 0 and 1, octet 0 in [15:8]
+   * - 0x020
+     - PORT_CTRL
+     - RW
+     - 0
+     - [0] A_EN, [1] B_EN, [2] C_EN, [5:4] A_SPEED, [7:6] B_SPEED
+   * - 0x024
+     - PORT_STATUS
+     - RO
+     - 0
+     - [0] A_LINK, [1] B_LINK, [4] REBOOT_HOLD
+   * - 0x028
+     - FILTER_CTRL
+     - RW
+     - 0
+     - [0] PROMISC, [1] ALL_MULTI
+   * - 0x030 + 8n
+     - MCAST_LO n (n = 0 to 3)
+     - RW
+     - 0
+     - octets 2 to 5, octet 2 in [31:24]
+   * - 0x034 + 8n
+     - MCAST_HI n
+     - RW
+     - 0
+     - [15:0] octets 0 and 1, octet 0 in [15:8], [31] VALID
+   * - 0x050
+     - QUEUE_FRAME_LIMIT
+     - RW
+     - 64
+     - [9:0] copies per egress queue
+   * - 0x054
+     - PORT_CELL_LIMIT
+     - RW
+     - 192
+     - [9:0] cells of store-and-forward copies per egress port
+   * - 0x058
+     - PRIO_CTRL
+     - RW
+     - 0
+     - [2:0] DEFAULT_PCP for frames without a VLAN tag
+   * - 0x060
+     - DUP_FORGET
+     - RW
+     - 400
+     - [9:0] forget time in age ticks (at most 511)
+   * - 0x064
+     - DUP_TICK
+     - RW
+     - 384000
+     - [23:0] core cycles per age tick
+   * - 0x080
+     - TB_CTRL
+     - WS
+     - 0
+     - [0] SNAPSHOT, [1] STEP, [2] SLEW
+   * - 0x084
+     - TB_ADDEND_FRAC
+     - RW
+     - 0x9AAAAAAB
+     - fraction of a ns per core cycle, 2^-32 ns
+   * - 0x088
+     - TB_ADDEND_INT
+     - RW
+     - 2
+     - [3:0] whole ns per core cycle
+   * - 0x08C
+     - TB_SET_SEC_LO
+     - RW
+     - 0
+     - seconds [31:0] for STEP
+   * - 0x090
+     - TB_SET_SEC_HI
+     - RW
+     - 0
+     - [15:0] seconds [47:32] for STEP
+   * - 0x094
+     - TB_SET_NS
+     - RW
+     - 0
+     - [29:0] ns for STEP, below 1,000,000,000
+   * - 0x098
+     - TB_SLEW_NS
+     - RW
+     - 0
+     - signed ns added by SLEW
+   * - 0x09C
+     - TB_SLEW_RATE
+     - RW
+     - 0
+     - [15:0] 2^-16 ns added per cycle while slewing (0 means 1 ns)
+   * - 0x0A0
+     - TB_SNAP_SEC_LO
+     - RO
+     - 0
+     - seconds [31:0] at SNAPSHOT
+   * - 0x0A4
+     - TB_SNAP_SEC_HI
+     - RO
+     - 0
+     - [15:0] seconds [47:32] at SNAPSHOT
+   * - 0x0A8
+     - TB_SNAP_NS
+     - RO
+     - 0
+     - [29:0] ns at SNAPSHOT
+   * - 0x0AC
+     - TB_SNAP_SUBNS
+     - RO
+     - 0
+     - [15:0] 2^-16 ns at SNAPSHOT
+   * - 0x0B0
+     - TB_SNAP_RES_LO
+     - RO
+     - 0
+     - residence counter [31:0] at SNAPSHOT
+   * - 0x0B4
+     - TB_SNAP_RES_HI
+     - RO
+     - 0
+     - residence counter [63:32] at SNAPSHOT
+   * - 0x0B8
+     - TB_EPOCH
+     - RO
+     - 0
+     - [3:0] present step epoch
+   * - 0x0C0
+     - PULSE_CTRL
+     - RW
+     - 0
+     - [0] PPS_EN, [1] SAMPLE_EN
+   * - 0x0C4
+     - PULSE_WIDTH
+     - RW
+     - 1000
+     - [29:0] ns
+   * - 0x0C8
+     - SAMPLE_PERIOD_NS
+     - RW
+     - 208333
+     - [29:0] ns
+   * - 0x0CC
+     - SAMPLE_PERIOD_FRAC
+     - RW
+     - 0x55555555
+     - 2^-32 ns
+   * - 0x0D0
+     - A_RX_LAT
+     - RW
+     - 0
+     - receive PHY latency of A, 2^-16 ns
+   * - 0x0D4
+     - A_TX_LAT
+     - RW
+     - 0
+     - transmit PHY latency of A, 2^-16 ns
+   * - 0x0D8
+     - B_RX_LAT
+     - RW
+     - 0
+     - receive PHY latency of B, 2^-16 ns
+   * - 0x0DC
+     - B_TX_LAT
+     - RW
+     - 0
+     - transmit PHY latency of B, 2^-16 ns
+   * - 0x100
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] MODE_DONE, [1] LINK_A, [2] LINK_B, [3] ADM_DROP, [4] UNDERRUN,
+       [5] TS_MISMATCH, [6] RX_ERROR
+   * - 0x104
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x200 + 0x40p + 4k
+     - port counters
+     - RO
+     - 0
+     - p = 0 A, 1 B, 2 C, and k below
+   * - 0x2C0 + 4k
+     - global counters
+     - RO
+     - 0
+     - k below
+
+Field values
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Values
+   * - MODE
+     - 0 DANH, 1 DANP, 2 HSR-SAN, 3 HSR-PRP
+   * - A_SPEED, B_SPEED
+     - 0 1000 Mb/s, 1 100 Mb/s, 2 10 Mb/s (3 is reserved and must not be
+       written)
+   * - DEFAULT_PCP
+     - priority 0 (lowest) to 7 (highest)
+
+A MAC address 00-11-22-33-44-55 is written as MAC_HI = 0x00000011 and
+MAC_LO = 0x22334455. MCAST entries use the same layout.
+
+Register notes
+--------------
+
+MODE
+  Every write starts a mode transition, whatever its value and strobes,
+  and reads return the last value written. ACTIVE_MODE shows the mode in
+  force. BUSY is high while a transition runs. DONE is set at the end of a
+  transition and cleared by the next MODE write.
+
+PORT_CTRL
+  A_SPEED and B_SPEED are changed only while the port is disabled.
+
+PORT_STATUS
+  A_LINK and B_LINK are the synchronized ``i_x_link_up``. REBOOT_HOLD is
+  high during the reboot hold.
+
+TB_CTRL
+  SNAPSHOT copies the time of day and the residence counter of the write
+  commit cycle into the six TB_SNAP registers together. STEP and SLEW are
+  described in the Bitternut-HSR specification, section Timestamping.
+
+IRQ_STATUS
+  MODE_DONE is set at the end of a mode transition. LINK_A and LINK_B are
+  set on either edge of the synchronized link. ADM_DROP, UNDERRUN and
+  TS_MISMATCH are set by any RX_ADM_DROP, TX_UNDERRUN and RX_TS_MISMATCH
+  event of any port. RX_ERROR is set by any RX_TRUNC, RX_OVERSIZE,
+  RX_RUNT, RX_ALIGN_ERR, RX_ERR or RX_FCS_ERR event of any port.
+
+Counters
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - k
+     - Port counter
+     - Notes
+   * - 0
+     - RX_GOOD
+     -
+   * - 1
+     - RX_FCS_ERR
+     - always 0 on C
+   * - 2
+     - RX_ERR
+     - always 0 on C
+   * - 3
+     - RX_ALIGN_ERR
+     - always 0 on C
+   * - 4
+     - RX_RUNT
+     -
+   * - 5
+     - RX_OVERSIZE
+     -
+   * - 6
+     - RX_TRUNC
+     -
+   * - 7
+     - RX_TS_MISMATCH
+     - always 0 on C
+   * - 8
+     - RX_LSDU_ERR
+     - always 0 on C
+   * - 9
+     - RX_WRONG_LAN
+     - always 0 on C
+   * - 10
+     - RX_OWN_DROP
+     - always 0 on C
+   * - 11
+     - RX_ADM_DROP
+     -
+   * - 12
+     - TX_FRAMES
+     -
+   * - 13
+     - TX_UNDERRUN
+     - always 0 on C
+   * - 14
+     - TX_TAIL_DROP
+     -
+   * - 15
+     - TX_BAD
+     - always 0 on C
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - k
+     - Global counter
+     - Address
+   * - 0
+     - DUP_FWD_DISCARD
+     - 0x2C0
+   * - 1
+     - DUP_DELIV_DISCARD
+     - 0x2C4
+   * - 2
+     - MODE_DROP
+     - 0x2C8
+   * - 3
+     - UNTAGGED_RX
+     - 0x2CC
+
+Counters are 32 bits and wrap. What each one counts is given in the
+Bitternut-HSR specification, section Errors and counters. A received frame
+counts in exactly one of RX_GOOD and the six ordered error counters, and
+the other receive counters count in addition.
+
+Requests that meet
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Requests
+     - Outcome
+   * - counter read in the cycle the counter increments
+     - the read returns the value before the event
+   * - CLEAR_COUNTERS in the cycle of an event
+     - the event counts after the clear, so the counter reads 1
+   * - counter read in the cycle CLEAR_COUNTERS commits
+     - the read returns the value before the clear
+   * - W1C of an IRQ_STATUS bit in the cycle its event occurs
+     - the bit stays set
+   * - IRQ_ENABLE write and a status event in one cycle
+     - ``o_irq`` follows both one cycle later
+   * - MODE write with frames in flight
+     - frames decided before the commit finish under their latched mode.
+       Frames decided from the commit on are dropped (MODE_DROP) until the
+       transition ends
+   * - MODE write while BUSY
+     - the running transition applies the newest value. No second
+       transition starts, and DONE is set once
+   * - MODE write and MODE_STATUS read in one cycle
+     - the read returns the status before the write
+   * - other register write against a frame being decided
+     - the decision uses the old or the new value (order free). Frames whose
+       first byte arrives after the write response use the new value
+   * - write and read of one register in the same cycle
+     - the read returns the value before the write
+   * - AW and W in the same cycle
+     - both fire, and the write commits in that cycle
+   * - STEP or SLEW against a timestamp being taken
+     - the timestamp holds the residence counter, time of day and epoch of
+       one cycle. If the step shows in that cycle, it holds the new time
+       and epoch
+   * - STEP or SLEW against an egress time being computed
+     - corrections use only residence counter differences and are not
+       affected. An originTimestamp uses the time of day of its start
+       event sample with that sample's epoch
+   * - SNAPSHOT with STEP or SLEW in one write
+     - the snapshot holds the time before the step or slew
+   * - SNAPSHOT and a read of a TB_SNAP register in one cycle
+     - the read returns the previous snapshot
+   * - STEP and SLEW in one write
+     - only the step is made, and the epoch increments once
+   * - two copies of one frame meeting in the duplicate pipeline
+     - they are serialized. Exactly one finds each bit clear, and which one
+       is free
+   * - two copies reaching one egress queue in the same cycle
+     - both are queued, and their order is free
+   * - a cut-through copy ending bad and a good copy of the same frame
+     - the good copy uses the port if it is decided after the clear, and is
+       discarded if it is decided while the bad copy is still being sent
+   * - link loss in the last cycles of a frame
+     - the frame counts RX_TRUNC or the error of its own status, order free
+   * - SOF inside an open interlink frame
+     - the open frame counts RX_TRUNC and the new frame starts
+
+Frame encodings
+===============
+
+The encodings are those of IEC 62439-3 and IEEE 1588 as Wireshark's HSR,
+PRP, HSR/PRP supervision and PTP dissectors decode them. The offsets below
+are byte numbers from the first DA byte, for a frame without VLAN tag. A
+VLAN tag (0x8100 and two bytes of tag control) adds four bytes to every
+offset after the SA.
+
+HSR tag
+-------
+
+The six-byte tag follows the SA, or the VLAN tag when there is one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 22 30
+
+   * - Bytes
+     - Field
+     - Value
+     - Wireshark field
+   * - 12 to 13
+     - EtherType
+     - 0x892F
+     -
+   * - 14, bits 7 to 5
+     - NetId (path[3:1])
+     - 0 to 7
+     - ``hsr.netid``
+   * - 14, bit 4
+     - LanId (path[0])
+     - 0 A, 1 B
+     - ``hsr.laneid``
+   * - 14 to 15, low 12 bits
+     - LSDU size
+     - length - 14 (- 4 with VLAN)
+     - ``hsr.lsdu_size``
+   * - 16 to 17
+     - sequence number
+     -
+     - ``hsr.sequence_nr``
+   * - 18 to 19
+     - encapsulated EtherType
+     -
+     - ``hsr.type``
+
+The LSDU size covers the bytes from the path field to the end of the frame,
+padding included and FCS excluded. The node inserts path 0 for its own
+injections in DANH and HSR-SAN, and {NET_ID, LAN_B} for HSR-PRP injections
+that keep an RCT sequence number.
+
+PRP redundancy control trailer
+------------------------------
+
+The RCT is the last six bytes of the frame before the FCS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 22 28
+
+   * - Bytes from the end
+     - Field
+     - Value
+     - Wireshark field
+   * - -6 to -5
+     - sequence number
+     -
+     - ``prp.trailer.prp_sequence_nr``
+   * - -4, high nibble
+     - LanId
+     - 0xA on LAN A, 0xB on LAN B
+     - ``prp.trailer.prp_lan``
+   * - -4 to -3, low 12 bits
+     - LSDU size
+     - length - 14 (- 4 with VLAN)
+     - ``prp.trailer.prp_size``
+   * - -2 to -1
+     - PRP suffix
+     - 0x88FB
+     - ``prp.trailer.prp1_suffix``
+
+The LSDU size here includes the RCT. A frame shorter than 60 bytes is padded
+before the RCT is appended, so the RCT is always the last six bytes. An RCT
+is valid when its suffix is 0x88FB and its LSDU size matches.
+
+Supervision frames
+------------------
+
+A supervision frame has DA 01-15-4E-00-01-xx and EtherType 0x88FB, after
+the HSR tag when it is tagged. The node classifies it from these two fields
+only, so the payload (path and version, sequence number and the TLVs that
+Wireshark shows under ``hsr_prp_supervision``) is passed on unchanged.
+
+PTP header
+----------
+
+PTP runs over Ethernet with EtherType 0x88F7, after the VLAN and HSR tags
+when present. Pdelay messages use DA 01-80-C2-00-00-0E and the other
+messages 01-1B-19-00-00-00. The header offsets below are from the first
+byte of the PTP header, which is frame byte 14, 18 with a VLAN tag, and 20
+with an HSR tag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Offset
+     - Field
+     - Wireshark field
+   * - 0, low nibble
+     - messageType
+     - ``ptp.v2.messagetype``
+   * - 1, low nibble
+     - versionPTP (2)
+     - ``ptp.v2.versionptp``
+   * - 2 to 3
+     - messageLength
+     - ``ptp.v2.messagelength``
+   * - 4
+     - domainNumber
+     - ``ptp.v2.domainnumber``
+   * - 6 to 7
+     - flagField (twoStepFlag is bit 1 of byte 6)
+     - ``ptp.v2.flags.twostep``
+   * - 8 to 15
+     - correctionField, signed, 2^-16 ns
+     - ``ptp.v2.correction.ns``, ``ptp.v2.correction.subns``
+   * - 20 to 29
+     - sourcePortIdentity
+     - ``ptp.v2.clockidentity``, ``ptp.v2.sourceportid``
+   * - 30 to 31
+     - sequenceId
+     - ``ptp.v2.sequenceid``
+
+messageType 0 is Sync, 1 Delay_Req, 2 Pdelay_Req, 3 Pdelay_Resp, 8
+Follow_Up, 9 Delay_Resp, 0xA Pdelay_Resp_Follow_Up and 0xB Announce. In an
+untagged frame the correctionField starts at byte 22 and flagField at byte
+20.
+
+Reference instants
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Instant
+     - Definition
+   * - SFD in
+     - the rising edge of ``i_x_rx_clk`` at which the SFD is sampled
+       (``i_x_rxd`` = 0xD5 with ``i_x_rx_dv``), or at 100 and 10 Mb/s the
+       edge sampling the upper SFD nibble 0xD on ``i_x_rxd[3:0]``
+   * - SFD out
+     - the rising edge of ``i_x_tx_clk`` that launches the SFD on
+       ``o_x_txd``, the first edge after which ``o_x_txd`` = 0xD5 with
+       ``o_x_tx_en``, or at 100 and 10 Mb/s the edge launching the nibble 0xD
+   * - interlink in
+     - the first cycle in which the first beat of a frame is presented on
+       ``s_axis`` (``tvalid`` high)
+   * - interlink out
+     - the first cycle in which the first beat of a frame is presented on
+       ``m_axis``
+
+An ingress timestamp is the time of the SFD-in instant less the receive PHY
+latency register of the port. An egress timestamp is the time of the
+SFD-out instant plus the transmit PHY latency register. On the interlink no
+latency is added. Two nodes joined back to back on one clock therefore meet
+at the same instant, and a stall on the interlink is counted once, by the
+receiver. A switch core between two nodes must add its own residence as a
+transparent clock does.
+
+Ring-to-ring latency is measured from the SFD-in instant on one ring port to
+the SFD-out instant of the same frame on the other.

@@ -1,0 +1,896 @@
+=============================
+Bitternut-HSR specification
+=============================
+
+Overview
+========
+
+Bitternut-HSR (``bnt_node``) is one IEC 62439-3 node with two ring ports (A
+and B), one interlink port (C) and an IEEE 1588 hybrid clock. The ring ports
+run GMII at 1 Gb/s or MII at 100 and 10 Mb/s. The interlink is a 32-bit
+AXI4-Stream pair, and the registers sit on AXI4-Lite. The node works as a
+DANH, a DANP, an HSR RedBox for single attached nodes (HSR-SAN) or an HSR-PRP
+RedBox, chosen at run time. A QuadBox is two nodes in HSR-PRP mode with their
+interlinks joined.
+
+Every frame from every port lands in one shared 64 KiB buffer. It is
+classified once near its start and leaves through per-port transmit paths
+that insert or remove the HSR tag and the PRP redundancy control trailer
+(RCT) in flight. The PTP units sit beside this path. They read parsed PTP
+records and egress timestamps and hold no frame bytes of their own, so HSR
+and transparent-clock buffering are one and the same.
+
+The ports, the register map and the frame encodings are given in the
+Bitternut-HSR interface specification. This document describes what the
+node does with them.
+
+.. code-block:: text
+
+   GMII/MII A -> rx_mac A =CDC=> rx_parser A --+             +--> tx_path A =CDC=> tx_mac A -> GMII/MII A
+   GMII/MII B -> rx_mac B =CDC=> rx_parser B --+             +--> tx_path B =CDC=> tx_mac B -> GMII/MII B
+   AXIS in  C -> axis_rx -------> rx_parser C --+--> fwd --> bqm --> tx_path C ------> axis_tx -> AXIS out C
+   frame_gen (PTP, Pdelay, supervision) -------+     |  ^      |
+                                                    v  |      | egress timestamps
+                                                   dup  proxy  v
+     time_base <-- servo <-- tc / pdelay / bmca <-- parsed PTP records
+     regs (AXI4-Lite), counters, supervision and node table, interrupts
+
+The units are listed below. Units marked "not yet implemented" are specified
+here so that the reference model and the tests can be written, but have no
+RTL yet. Until they exist, PTP messages pass the node as ordinary frames of
+their class (see `PTP units`_).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Unit
+     - Modules
+     - Job
+   * - MAC and parser
+     - ``bnt_rx_mac``, ``bnt_axis_rx``, ``bnt_rx_parser``
+     - GMII/MII and AXI4-Stream receive, FCS check, 64-bit words, SFD
+       event, header, VLAN, HSR tag, PTP fields, RCT and length checks
+   * - Buffer and queues
+     - ``bnt_bqm``
+     - shared RAM with a fixed TDM slot per client, 128-byte cells,
+       admission, reference counts, eight priorities of transit and local
+       queues per egress port, cut-through reads behind the live writer
+   * - Duplicate discard
+     - ``bnt_dup``
+     - four-way skewed hash table of 4,096 entries, pipelined test-and-set,
+       same-set bypass, aging scrub
+   * - Forwarding
+     - ``bnt_fwd``
+     - per-mode rules, address filter, proxy node table, egress set, edit
+       commands, cut-through or store-and-forward, end-of-frame commit,
+       mode transitions, reboot hold
+   * - Transmit
+     - ``bnt_tx_path``, ``bnt_tx_mac``, ``bnt_axis_tx``
+     - tag and RCT edits, padding, PTP patch, CDC, preamble, FCS
+       regeneration that keeps a bad frame bad, underrun abort
+   * - Time base
+     - ``bnt_time_base``, ``bnt_pulse_gen``
+     - residence counter, time of day, step, slew, 1PPS, sampling pulse
+   * - Registers
+     - ``bnt_regs``
+     - AXI4-Lite register file, counters, interrupts
+   * - Transparent clock
+     - ``bnt_tc``
+     - not yet implemented
+   * - Peer delay
+     - ``bnt_pdelay``
+     - not yet implemented
+   * - Servo
+     - ``bnt_servo``
+     - not yet implemented
+   * - BMCA and generator
+     - ``bnt_bmca``, ``bnt_frame_gen``
+     - not yet implemented
+   * - Supervision
+     - ``bnt_sup``, ``bnt_node_table``
+     - not yet implemented
+
+Clocks and resets
+=================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 20 36
+
+   * - Domain
+     - Clock
+     - Rate
+     - Contents
+   * - core
+     - ``i_clk``
+     - 384 MHz
+     - everything except the MAC halves of the ring ports, AXI4-Lite and
+       AXI4-Stream included
+   * - A rx, B rx
+     - ``i_a_rx_clk``, ``i_b_rx_clk``
+     - 125, 25 or 2.5 MHz
+     - receive MAC, FCS check, word assembly, SFD event
+   * - A tx, B tx
+     - ``i_a_tx_clk``, ``i_b_tx_clk``
+     - 125, 25 or 2.5 MHz
+     - transmit MAC, preamble, FCS generation, start event
+
+Each domain has its own active-low reset, synchronous to its own clock. A
+reset takes effect at the first rising edge of its clock at which it is
+sampled low, and one cycle low is enough. Every crossing goes through one of
+the wrappers ``bnt_sync_bit``, ``bnt_sync_pulse``, ``bnt_sync_bus`` and
+``bnt_cdc_fifo``. Each toggle and FIFO crossing has a two-sided reset
+handshake. While either side is in reset, both sides clear their pointers
+and toggle levels, hold their interfaces and report the crossing inactive.
+They resume only after both sides have seen the other leave reset. A unit
+that sees its crossing go inactive treats any open frame as cut.
+
+The crossing of a ring port is active again at most 32 cycles of the port
+clock after the later of the two resets ends. This bound is what the tests
+use for "the first access after a reset".
+
+Port speed is set per port in PORT_CTRL and reaches the MAC domains through
+``bnt_sync_bit``. Software changes a port speed only while that port is
+disabled. The node is full duplex only.
+
+Reset of one domain alone
+-------------------------
+
+Core reset (``i_rst_n``)
+  Every core unit resets. Registers return to their reset values, so all
+  ports are disabled, every counter reads 0 and the mode is DANH. The
+  buffer, every queue, the duplicate table and the proxy node table are
+  emptied, and copies queued before the reset are lost. The receive MACs
+  discard what they receive, and the transmit MACs keep ``o_x_tx_en`` low,
+  because their crossings are inactive. A frame in transmission on a ring
+  port is cut on the wire. A frame in transmission on ``m_axis`` is
+  abandoned without ``tlast``, and the next frame after the reset starts
+  with SOF. ``o_s_axis_tready``, ``o_s_axil_awready``, ``o_s_axil_wready``
+  and ``o_s_axil_arready`` are low during the reset. After the reset the
+  own sequence counter is 0 and the reboot hold runs (see `Reboot hold`_).
+  The AXI4-Lite slave accepts a request in the first cycle after the reset
+  ends.
+
+  The proxy node table is cleared by the reset itself. The duplicate
+  table RAMs are cleared by a flush that starts when the reset ends and
+  takes at most 4,096 core cycles. The table answers no request until the
+  flush is done, so frames that arrive meanwhile wait in the buffer and
+  are not dropped. This flush does not show in MODE_STATUS.
+
+Receive reset of port A or B (``i_x_rx_rst_n``)
+  The frame being received ends as truncated and counts RX_TRUNC. Its
+  store-and-forward copies are freed. A cut-through copy already leaving
+  the other ring port ends bad (inverted FCS and ``tx_er``) and clears its
+  forwarded bit. The port takes the next frame only after its crossing is
+  active again, and only from a new preamble. Frames whose SFD comes before
+  that are ignored whole and counted nowhere. Nothing else in the node
+  changes.
+
+Transmit reset of port A or B (``i_x_tx_rst_n``)
+  The frame on the wire is cut and ``o_x_tx_en`` stays low until the
+  crossing is active again. While the crossing is inactive, the core drops
+  every copy queued for that port, counting each in that port's
+  TX_TAIL_DROP. A copy that was in transmission counts TX_TAIL_DROP too,
+  not TX_FRAMES, and if it was cut-through it clears its forwarded bit.
+  Copies decided for the port while the crossing is inactive are dropped
+  the same way, and no copy is cut through to it. The transparent clock
+  (not yet implemented) cancels the egress timestamp reports owed by the
+  dropped copies, so that no PTP unit waits for them. The other ports are not affected.
+
+A core reset also makes every ring crossing inactive, so the receive and
+transmit sides of A and B behave during it as if their own reset were held.
+
+Frame life
+==========
+
+1. The receive MAC strips preamble and SFD, checks FCS and length, packs
+   bytes into 64-bit words with a byte count on the last word, and toggles
+   an SFD event. Every frame it starts, good or bad, produces exactly one
+   SFD event and one end word. The first word carries a 4-bit frame number,
+   which the core checks against its own count of SFD events. A mismatch
+   marks the timestamp invalid, counts RX_TS_MISMATCH and resynchronizes
+   the pairing. On the interlink, the first beat of a frame plays the part
+   of the SFD.
+2. The core captures the time base on the synchronized SFD event and
+   removes the mean synchronizer delay and the receive PHY latency of the
+   port. The result is the ingress timestamp of the frame at its reference
+   instant.
+3. The buffer writer of the ingress port writes the words into cells as they
+   arrive, whatever the decision. Admission is checked at the first word
+   (see `Admission and limits`_). The writer holds a reference on the frame
+   until its end record.
+4. When the parser has the encapsulated EtherType, ``bnt_fwd`` decides the
+   egress set. For a PTP message it waits for the word that holds flagField,
+   so a two-step Sync is never cut through. Mode, NET_ID, LAN_B and the own
+   MAC are latched for the frame at this decision and used for every later
+   step of it. A ring egress that qualifies for cut-through gets its copy
+   now. Every other copy is store-and-forward.
+5. At the frame end ``bnt_fwd`` receives the length, the receive status, the
+   LSDU check and the RCT. Store-and-forward copies of a good frame
+   test-and-set their bits and are enqueued if the bit was clear and the
+   queue admits them. The interlink delivery is decided here too. The
+   writer reference is then dropped, and the frame is freed when every
+   queued copy has been sent.
+6. ``bnt_tx_path`` reads the cells, applies the edit command and passes the
+   words on. A ring transmit MAC starts the preamble once two words are
+   queued in its FIFO and sends a start event back, which the core turns
+   into the egress SFD time. The MAC regenerates the FCS over what it sends.
+
+Frames from one ingress port to one egress port at one priority leave in the
+order in which they were enqueued. There is no other ordering guarantee.
+
+Frame classes
+-------------
+
+The parser classifies each frame from its DA and encapsulated EtherType
+(after a VLAN tag and an HSR tag, when present). The first rule that applies
+is taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Class
+     - Rule
+   * - PTP_EVENT
+     - EtherType 0x88F7 and messageType 0 or 1 (Sync, Delay_Req)
+   * - PDELAY
+     - EtherType 0x88F7 and messageType 2, 3 or 0xA
+   * - PTP_GENERAL
+     - EtherType 0x88F7 and any other messageType
+   * - LINK_LOCAL
+     - DA 01-80-C2-00-00-00 to 01-80-C2-00-00-0F
+   * - SUPERVISION
+     - EtherType 0x88FB and DA 01-15-4E-00-01-xx
+   * - PLAIN
+     - any other frame
+   * - RUNT
+     - the frame ended before its decision word
+
+Only one VLAN tag (TPID 0x8100) is recognized. A frame that ends before its
+decision word is decided after its end, with class RUNT, and is dropped.
+
+Forwarding rules
+================
+
+Definitions
+-----------
+
+Addressed
+  The address filter accepts the frame when its DA equals the own MAC, or is
+  broadcast, or is multicast and ALL_MULTI is set or it equals a valid
+  MCAST entry, or when PROMISC is set.
+
+Sole destination
+  DA equals the own MAC. In HSR-SAN a unicast DA found in the proxy node
+  table also makes the node the sole destination.
+
+Good
+  The receive status is all clear (no FCS, receive, alignment, runt,
+  oversize or truncation error), and, for an HSR-tagged frame in an HSR
+  mode, the LSDU size of the tag matches the frame.
+
+Deliver
+  Enqueue a store-and-forward copy to egress C after the frame end.
+
+Enabled egress
+  A copy is only made for a port that is enabled in PORT_CTRL and, for A
+  and B, whose link is up. Copies to other ports are not made and not
+  counted.
+
+The duplicate key is {SA, sequence number}, where the sequence number is the
+one of the HSR tag, or of the RCT in DANP and for HSR-PRP injections that
+keep it. Each entry holds three bits, ``fwd_a``, ``fwd_b`` and ``deliv``.
+
+Ring ingress in the HSR modes (DANH, HSR-SAN, HSR-PRP)
+------------------------------------------------------
+
+An HSR-tagged frame arriving on A or B is handled as follows.
+
+1. If SA equals the own MAC, the frame is dropped and counts RX_OWN_DROP.
+   In HSR-SAN a frame whose SA is in the proxy node table is dropped and
+   counted the same way.
+2. It is forwarded unchanged, tag kept, to the other ring port, unless the
+   node is the sole destination, the DA is link-local, the class is PDELAY,
+   or the forwarded bit of that port is already set. The forwarded bit is
+   tested and set, and a set bit counts DUP_FWD_DISCARD.
+3. It is delivered to C with the tag removed if it is addressed and good and
+   its delivered bit wins its test-and-set. A lost test-and-set counts
+   DUP_DELIV_DISCARD. PDELAY frames are never delivered (they are consumed).
+   In HSR-PRP a frame whose path NetId equals the own NET_ID is never
+   delivered, and a delivered frame gets an RCT holding the HSR sequence
+   number and the own LAN id (0xA, or 0xB with LAN_B set).
+
+An untagged frame on A or B in an HSR mode is never forwarded and counts
+UNTAGGED_RX. It is delivered unchanged if it is addressed and good, without
+a duplicate test. PDELAY frames are consumed.
+
+Ring ingress in DANP
+--------------------
+
+- There is no ring-to-ring forwarding.
+- A frame whose SA equals the own MAC is dropped and counts RX_OWN_DROP.
+- A frame with a valid RCT (suffix 0x88FB and matching LSDU size) whose LAN
+  id matches the port (0xA on A, 0xB on B) is delivered once, with the RCT
+  removed. The delivered bit of {SA, RCT sequence number} is tested and set,
+  and a set bit counts DUP_DELIV_DISCARD.
+- A frame with a valid RCT and the wrong LAN id counts RX_WRONG_LAN and is
+  delivered unchanged, without a duplicate test.
+- A frame without a valid RCT is delivered unchanged, without a duplicate
+  test.
+- Only good and addressed frames are delivered, and PDELAY frames are
+  consumed.
+
+Interlink ingress
+-----------------
+
+Only good frames from C are injected. Frames with an abort or a length error
+are counted on port C and dropped. Interlink frames are always
+store-and-forward.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Mode
+     - Frame from C
+   * - DANH
+     - HSR tag inserted with the own sequence number and path 0, to A and B.
+   * - HSR-SAN
+     - as DANH, and the SA is learned into the proxy node table.
+   * - DANP
+     - RCT appended with the own sequence number, LAN id 0xA on A and 0xB on
+       B, to A and B.
+   * - HSR-PRP
+     - A frame with a valid RCT gets an HSR tag that keeps the RCT sequence
+       number, with path {NET_ID, LAN_B}, and the RCT is removed. These
+       injections test and set the forwarded bits of {SA, RCT sequence
+       number} and go only to the ports whose bit was clear, each set bit
+       counting DUP_FWD_DISCARD. The LAN id of the RCT is not checked. A
+       frame without a valid RCT is injected as in DANH.
+
+Every injection with the own sequence number sets all three bits ``deliv``,
+``fwd_b`` and ``fwd_a`` of its key, whatever they held, so that a copy
+returning from the ring is neither forwarded nor delivered, whatever the
+proxy node table holds. It always goes to both ring ports and counts no
+duplicate discard. Both copies of one injection carry the same number.
+
+The own sequence counter is 16 bits, starts at 0 after a core reset and
+wraps. A number is used by every good interlink frame that takes one at its
+frame-end decision and is not dropped by a mode transition, whether or not a
+copy is then made (a port may be down or its queue full). Frames dropped at
+admission or for errors take no number.
+
+The proxy node table (HSR-SAN only) holds 64 source MACs. In HSR-SAN the SA
+of every good interlink frame is learned if it is not present. When the table is
+full, a new source replaces the entry learned longest ago (entries are
+replaced in turn). A flush (a mode transition or core reset) empties it. The table does not widen the
+address filter, so a RedBox in HSR-SAN or HSR-PRP mode is normally run with
+PROMISC set to deliver the frames for the nodes behind its interlink.
+
+Local ingress
+-------------
+
+Frames from ``bnt_frame_gen`` (not yet implemented) follow the interlink
+column of their mode, with two exceptions. A Pdelay frame goes untagged to
+the one ring port it belongs to. A generated Follow_Up goes only to the egress
+port whose timestamp report caused it, because each Follow_Up describes the
+Sync that left that port.
+
+Cut-through and store-and-forward
+---------------------------------
+
+Only ring-to-ring copies in the HSR modes are cut-through. A forwarded copy
+is cut-through when, at the header decision, the egress port is idle
+(nothing queued, nothing being sent, its transmit crossing active) and both
+ring ports run at the same speed. It test-and-sets its forwarded bit at the
+decision and is enqueued at once. Every other copy is store-and-forward. At
+the frame end, if the frame is good, it test-and-sets its bit and is
+enqueued when the bit was clear and its queue admits it.
+
+A cut-through copy whose frame turns out not to be good leaves with the FCS
+inverted and ``tx_er`` high during the last FCS byte, and counts TX_BAD.
+This includes a receive error, a truncation by the writer stall timeout or a
+receive reset, a transmit underrun and an LSDU size mismatch found at the
+frame end. Such a copy then clears its forwarded bit again (test-and-clear),
+so that a later good copy of the same frame from another source, for example
+the twin RedBox over the interlink, can still use that port. This lets the
+healthy twin of a RedBox that dies in mid-frame still deliver the frame to
+the ring.
+
+Known limit: a good copy that is decided while the bad copy is still being
+sent finds the bit set and is discarded.
+
+A 100 Mb/s or 10 Mb/s ingress into a 1 Gb/s egress is never cut through,
+because the speeds differ.
+
+Priority
+--------
+
+A copy takes the PCP of its VLAN tag, or DEFAULT_PCP without one. PTP_EVENT,
+PTP_GENERAL, PDELAY and SUPERVISION frames use priority 7. A ring egress
+serves its eight priorities strictly, highest first. Within a priority,
+transit (ring-to-ring) copies go before local (interlink and generator)
+copies, and each queue is FIFO. Egress C serves its priorities in the same
+way. A frame is never preempted.
+
+Egress frame content
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Edit
+     - Result
+   * - keep
+     - bytes unchanged (ring-to-ring copies and unchanged deliveries)
+   * - tag insert
+     - six bytes {0x89, 0x2F, path << 4 | lsdu[11:8], lsdu[7:0], seq[15:8],
+       seq[7:0]} after the SA, or after the VLAN tag, with lsdu computed
+       from the outgoing length
+   * - tag removal
+     - the six tag bytes are removed, and the frame is padded with zero
+       bytes to 60 bytes if shorter
+   * - RCT append
+     - the frame is padded with zeros to 60 bytes if shorter, then the RCT
+       is appended
+   * - RCT removal
+     - the last six bytes are removed, and the frame is padded with zeros
+       to 60 bytes if shorter
+
+An HSR-PRP injection of a frame with an RCT first removes the RCT (with
+padding) and then inserts the tag. An HSR-PRP delivery removes the tag (with
+padding) and then appends the RCT.
+
+A ring egress sends a preamble of seven 0x55 bytes, the SFD 0xD5, the frame
+and the FCS, and keeps at least 12 bytes of inter-frame gap.
+
+QuadBox
+-------
+
+A QuadBox is two nodes in HSR-PRP mode whose interlinks are joined. Each
+node delivers the frames of its ring to the other with an RCT that carries
+the HSR sequence number, and the other injects them into its own ring
+keeping that number. Two QuadBoxes between the same pair of rings give
+redundancy. The two nodes of both QuadBoxes that sit on one ring carry the
+same NET_ID and opposite LAN_B, so that a frame that one of them injected is
+never delivered back to the interlink by the other, and the duplicate table
+stops the second injection of {SA, sequence number} on each ring port.
+
+Duplicate discard
+=================
+
+The table holds 4,096 entries in four ways of 1,024. Each way has its own
+RAM and its own hash of {SA, sequence number}, so a key has one candidate
+entry in each way (its set of four). An entry holds the full key, a valid
+flag, ``fwd_a``, ``fwd_b``, ``deliv`` and a 10-bit age stamp.
+
+Every request is one test-and-set, or one test-and-clear, of a mask of the
+three bits, and returns whether a live entry held the key and its old bits
+(zero on a miss). One request enters the pipeline every other cycle, and the
+responses come back in request order within 8 cycles. A request on a key
+that is still in flight sees the in-flight update through a bypass, so two
+copies of one frame that meet in the pipeline see each other's update, and
+exactly one of them finds each bit clear.
+
+Aging
+  The age clock ticks every DUP_TICK core cycles (384,000, 1 ms, after
+  reset). An entry is live while fewer than DUP_FORGET ticks (400 after
+  reset) have passed since it was last set, counting the ticks modulo
+  1,024. An entry that is not live counts as absent at lookup. With
+  DUP_FORGET 0 no entry is ever live, which turns duplicate discard off.
+  DUP_TICK 0 stops the age clock. A scrubber walks every entry within 512
+  ticks and invalidates the entries that are no longer live, so a
+  sequence number that wraps never meets a stale entry. DUP_FORGET must
+  not exceed 511.
+
+Allocation
+  A miss allocates the first invalid or aged entry of its set, then the
+  oldest live one, which is evicted.
+
+Table window
+  An entry stays live for the forget time (DUP_FORGET x DUP_TICK cycles,
+  less at most one tick) unless it is evicted. Eviction happens only when
+  more than four live keys compete for the same set in every way, and it
+  removes the oldest. The window is therefore the forget time while set
+  pressure stays below four live keys per set, and shorter under heavy
+  traffic. At line rate with minimum frames on both ring ports (about
+  3 M new keys per second) the table turns over in roughly 1.4 ms. The
+  two copies of a frame normally meet well within that time.
+
+When a bit is set
+  A bit is set only by a copy that really leaves or is really delivered.
+  A cut-through copy sets its forwarded bit at the decision and clears it
+  again if it ends bad. A store-and-forward copy sets its bit when it is
+  enqueued. A held two-step Sync sets its bits only when it is released
+  (not yet implemented). Injections are described in `Interlink
+  ingress`_.
+
+Invariants
+  Within the table window, no frame leaves a ring port twice for one SA
+  and sequence number, and no node forwards its own frame.
+
+Flush
+  A flush invalidates every entry within 4,096 core cycles. It is run
+  after a core reset and by every mode transition.
+
+Buffer and queues
+=================
+
+The frame buffer is 8,192 words of 64 bits in single-port RAM, as 512 cells
+of 128 bytes. A fixed eight-slot TDM gives each client one access every
+eight core cycles: write A, write B, write C, write local, read A, read B,
+read C and cell-link maintenance. That is 384 MB/s per client, against
+125 MB/s per ring port.
+
+Admission and limits
+--------------------
+
+- At the first word of a frame the ingress port reserves 16 free cells (one
+  maximum frame of 2,048 bytes). If they are not free, the frame is dropped
+  whole and counts RX_ADM_DROP. The unused part of the reservation is
+  returned at the frame end.
+- QUEUE_FRAME_LIMIT (64 after reset) limits the copies in each egress
+  queue. Each egress port has sixteen queues, one per priority and per
+  transit or local.
+- PORT_CELL_LIMIT (192 after reset) limits the cells held by the
+  store-and-forward copies queued to one egress port. A cell shared by
+  copies to two ports counts for each.
+- A copy refused by a limit is not made and counts TX_TAIL_DROP of its
+  egress port. A limit lowered below the present occupancy drops nothing
+  already queued and refuses new copies until the occupancy falls below it.
+
+Cut-through reads and stall timeout
+-----------------------------------
+
+A cut-through reader never passes the live position of the writer. A writer
+that makes no progress for about four word times of its port speed (100,
+1,000 and 10,000 core cycles at 1 Gb/s, 100 Mb/s and 10 Mb/s) while a reader
+waits on it ends the frame as truncated (RX_TRUNC), and the cut-through copy
+ends bad.
+This covers a link cut, a stopped receive clock and a receive reset. The
+rest of that frame, if words arrive later, is discarded until the next frame
+start. Often the egress MAC runs dry first and aborts on underrun. Both
+paths end the frame with a bad FCS.
+
+Interlink and local frames are always store-and-forward, since the HSR tag
+and the RCT carry the frame length.
+
+Transmit underrun
+-----------------
+
+A transmit MAC whose FIFO empties in mid-frame ends the frame at once with
+the FCS inverted and ``tx_er`` high during the last FCS byte. It counts
+TX_UNDERRUN and TX_BAD and raises IRQ_STATUS.UNDERRUN. A cut-through copy
+that underruns clears its forwarded bit.
+
+Timestamping
+============
+
+``bnt_time_base`` keeps two counters advanced by the same addend.
+
+Residence counter
+  64 bits in units of 2^-16 ns (the unit of the correctionField), with 16
+  further fraction bits kept internally. It adds {TB_ADDEND_INT,
+  TB_ADDEND_FRAC} every core cycle and is never stepped or slewed.
+
+Time of day
+  48-bit seconds, 30-bit nanoseconds and 16 bits of sub-nanoseconds. It
+  advances by the same addend plus, during a slew, the slew increment, and
+  its nanoseconds wrap at 1,000,000,000 into the seconds.
+
+The reset addend is 2 + 0x9AAAAAAB x 2^-32 ns, the nominal core period of
+2.604167 ns. A new addend applies from the cycle after its write.
+
+Step
+  TB_CTRL.STEP sets the time of day to {TB_SET_SEC, TB_SET_NS} with
+  sub-nanoseconds 0 and increments the step epoch. The first cycle in which
+  the new time shows on the outputs holds exactly that value, and it comes
+  at most 4 core cycles after the write. TB_SET_NS must be below
+  1,000,000,000. A step ends a running slew.
+
+Slew
+  TB_CTRL.SLEW increments the step epoch and adds the signed TB_SLEW_NS to
+  the time of day, spread at TB_SLEW_RATE x 2^-16 ns per cycle (a rate of 0
+  means 1 ns per cycle) in the direction of its sign. The last cycle adds
+  the remainder. A new SLEW while one runs replaces the remainder of the
+  old one. When STEP and SLEW are written together, only the step is made.
+
+Epoch
+  The 4-bit step epoch wraps. Every timestamp carries the residence
+  counter, the time of day and the epoch of one cycle, so the three fields
+  always agree.
+
+Snapshot
+  TB_CTRL.SNAPSHOT copies the time of day and the residence counter of the
+  write cycle into the TB_SNAP registers. A step or slew written together
+  with it is not yet visible in the snapshot.
+
+Residence, turnaround and link delay are always differences of residence
+counter values, so a step or slew never enters a correction. The time of day
+drives the outputs, originTimestamp and the servo. A timestamp taken in a
+cycle where a step or slew starts carries the new epoch with the new time.
+
+Ingress and egress timestamps
+-----------------------------
+
+The ingress timestamp is taken on the synchronized SFD event and refers to
+the SFD-in instant at the pins, less the port's receive PHY latency
+(A_RX_LAT, B_RX_LAT). The egress time is the scheduled SFD-out instant: the
+synchronized preamble start event plus the fixed preamble duration of the
+port speed plus the transmit PHY latency (A_TX_LAT, B_TX_LAT). Both
+synchronizer delays are compensated by their mean, so each adds a uniform
+error within half a core period. The interlink reference instant is the
+first cycle in which the first beat of a frame is presented. The reference
+instants are defined exactly in the Bitternut-HSR interface specification.
+
+Pulses
+------
+
+``o_pps`` rises at each second boundary of the time of day and
+``o_sample_pulse`` at each sampling instant, k x (SAMPLE_PERIOD_NS +
+SAMPLE_PERIOD_FRAC x 2^-32) ns after each second boundary for k = 0, 1, and
+so on, restarting at every second. The reset period is 208,333.33 ns
+(4.8 kHz). Each pulse rises in the first core cycle whose time of day has
+reached its instant and stays high for PULSE_WIDTH ns of time of day.
+PULSE_WIDTH must be less than the sample period. A step re-aims both
+generators at the first instant after the new time, so instants jumped over
+give no pulse, and it ends a pulse that is high. PPS_EN and SAMPLE_EN low
+hold the outputs low.
+
+PTP units
+=========
+
+The units in this section are not yet implemented. Until they exist, the
+node forwards and delivers every PTP message as a frame of its class, with
+its bytes unchanged, and consumes PDELAY frames. The registers they need are
+not yet in the register map.
+
+Transparent clock (not yet implemented)
+---------------------------------------
+
+``bnt_tc`` keeps a PTP context table indexed from the frame descriptor. When
+the incoming correctionField has been parsed, it computes the part of the
+patch that does not depend on the egress (cf + ingress link delay +
+asymmetry - ingress time). Each transmit path adds its egress time when its
+start event arrives and holds the patch word until both parts are present.
+
+- Forwarded event message: cf + (egress - ingress) + ingress link delay.
+- Own one-step Sync: originTimestamp is the egress time of day and cf its
+  sub-nanosecond part.
+- One-step Pdelay_Resp: cf + (egress - request ingress).
+- Two-step egress port: a Sync leaves with twoStepFlag set and its cf
+  unchanged, and the egress timestamp report makes the generator send the
+  Follow_Up with the full correction to that port only.
+
+A two-step Sync is held in the buffer until the Follow_Up with the same
+ingress port, source port identity, sequence id and domain arrives, and is
+then released as a one-step Sync. A Follow_Up never matches a Sync from
+another port. A held Sync whose Follow_Up does not arrive within the timeout
+is freed and counted and sets no duplicate bit. A received Follow_Up is
+always consumed. PTP messages from each port are treated as coming from
+separate clocks. The interlink counts as a port with zero link delay, and
+the node corrects an event message delivered to C up to the cycle in which
+it first presents it on ``m_axis``. The residence error target is given in
+`Targets`_.
+
+Peer delay (not yet implemented)
+--------------------------------
+
+``bnt_pdelay`` runs a requester and a responder on each ring port. Two-step
+responses are matched by sequence id and requesting port identity. The link
+delay is half the round trip less the turnaround, filtered by a moving
+average, and the last good value holds while responses are missing. Samples
+whose timestamps carry different epochs are dropped.
+
+Servo (not yet implemented)
+---------------------------
+
+``bnt_servo`` forms an offset per path (ingress port and source port
+identity) from each Sync. The interlink is a third ingress port, with zero
+link delay and the ``s_axis`` ingress timestamp. When two or more paths
+carry the same grandmaster and sequence id within a window, their offsets
+are averaged. A fixed-point PI loop drives the addend, a step is made above a
+threshold, and holdover keeps the last frequency when Syncs stop. Samples
+that span a step epoch are dropped.
+
+BMCA and generator (not yet implemented)
+----------------------------------------
+
+``bnt_bmca`` keeps up to four foreign masters per ingress port, for A, B and
+the interlink, each port with its own qualification and Announce receipt
+timeout. It picks the best master on each port, then across the ports, and
+compares it with the own dataset by the IEEE 1588 dataset comparison. The
+result selects slave, master or passive, and the grandmaster whose paths the
+servo uses. A grandmaster behind the interlink can therefore be followed.
+
+``bnt_frame_gen`` builds Sync, Follow_Up, Announce, Pdelay and supervision
+frames from field records and writes them through the local ingress with a
+class and an egress set. They use the same queues, tags, trailers and
+patching as every other frame, and follow the rules of `Local ingress`_.
+
+Supervision (not yet implemented)
+---------------------------------
+
+Supervision frames are forwarded and delivered by the ordinary rules, at
+priority 7. ``bnt_sup`` and ``bnt_node_table`` will read them, keep a node
+table with per-path counters, and send the own supervision frames.
+
+Errors and counters
+===================
+
+Each received frame counts in exactly one of RX_GOOD or one error counter of
+its port, the first that applies in this order: RX_TRUNC, RX_OVERSIZE,
+RX_RUNT, RX_ALIGN_ERR, RX_ERR, RX_FCS_ERR. RX_LSDU_ERR, RX_WRONG_LAN,
+RX_OWN_DROP, RX_ADM_DROP and RX_TS_MISMATCH count in addition. A frame that
+is not good is never delivered and never enqueued store-and-forward.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Counter
+     - Counts
+   * - RX_GOOD
+     - frames received with no error of the ordered list
+   * - RX_FCS_ERR
+     - FCS mismatch (ring ports only)
+   * - RX_ERR
+     - ``rx_er`` high while ``rx_dv`` was high (ring ports only)
+   * - RX_ALIGN_ERR
+     - odd number of nibbles at 100 or 10 Mb/s
+   * - RX_RUNT
+     - under 64 bytes on the wire on a ring port, under 60 bytes on the
+       interlink
+   * - RX_OVERSIZE
+     - over 2,048 bytes on the wire on a ring port, over 2,038 bytes on the
+       interlink
+   * - RX_TRUNC
+     - cut by a reset, a disable, a link loss, the stall timeout, an
+       interlink ABORT, an SOF inside an open frame or a bad ``tkeep``
+   * - RX_TS_MISMATCH
+     - SFD pairing mismatch (ring ports only)
+   * - RX_LSDU_ERR
+     - HSR-tagged frame in an HSR mode whose LSDU size does not match
+   * - RX_WRONG_LAN
+     - DANP frame with a valid RCT of the other LAN
+   * - RX_OWN_DROP
+     - own frame (or a proxied SA in HSR-SAN) returned from the ring
+   * - RX_ADM_DROP
+     - frame dropped whole at admission
+   * - TX_FRAMES
+     - copies sent to their end, good or bad (on C, frames whose last beat
+       fired)
+   * - TX_UNDERRUN
+     - transmit underruns
+   * - TX_TAIL_DROP
+     - copies refused by a limit or dropped by a transmit reset
+   * - TX_BAD
+     - copies sent with an inverted FCS and ``tx_er``
+   * - DUP_FWD_DISCARD
+     - forward copies suppressed by a set forwarded bit
+   * - DUP_DELIV_DISCARD
+     - deliveries suppressed by a set delivered bit
+   * - MODE_DROP
+     - frames decided while a mode transition ran
+   * - UNTAGGED_RX
+     - good untagged frames on a ring port in an HSR mode
+
+A link loss in the last few cycles of a frame may be seen either before or
+after its end word, so such a frame counts RX_TRUNC or the error of its own
+status. The tests accept either.
+
+Ports disabled or down
+----------------------
+
+A disabled receive port ignores its input and counts nothing. A frame open
+when its port is disabled ends as truncated. An enable takes effect at the
+next frame start, which on a ring port comes after ``rx_dv`` has been low
+and on the interlink at the next SOF. A ring port whose link is down ignores its input the
+same way, and a frame open when the link falls ends as truncated. Copies
+already queued to a port whose link goes down are still sent. With C_EN
+low, ``o_s_axis_tready`` is high and beats are discarded uncounted, and
+nothing is delivered to C.
+
+Interlink framing
+-----------------
+
+``tuser[1]`` (SOF) is high on the first beat of every frame in both
+directions, and ``tuser[0]`` (ABORT) may be high only on a last beat. After
+the interlink receiver leaves reset, or is enabled, it discards beats until
+one with SOF. A beat with SOF inside an open frame ends the open frame as
+truncated and starts the new one. Without the start mark, a reset of either
+node in mid-frame would join or split frames into well-formed frames with a
+valid FCS. The interlink carries no FCS.
+
+Reboot hold
+-----------
+
+After a core reset no frame is taken from the interlink for REBOOT_CYCLES
+core cycles (192,000,000, the 500 ms node reboot interval of the standard).
+Meanwhile ``o_s_axis_tready`` is low, whatever C_EN holds, and
+PORT_STATUS.REBOOT_HOLD is high. This keeps new frames with restarted
+sequence numbers away from the duplicate entries other nodes still hold for
+the numbers used before the reset. Ring traffic and deliveries to C are not
+held. Tests set the parameter small.
+
+Mode transition
+===============
+
+A write to MODE sets MODE_STATUS.BUSY and clears DONE.
+
+1. Frames whose header is decided while BUSY is high are dropped whole and
+   count MODE_DROP. Their words are still written and then freed, and they
+   take no sequence number.
+2. Frames decided before the write finish under their latched mode.
+3. When every such frame has passed its end-of-frame commit, the duplicate
+   table and the proxy node table are flushed.
+4. The new MODE, NET_ID and LAN_B take effect (MODE_STATUS.ACTIVE_MODE),
+   BUSY clears, and DONE and IRQ_STATUS.MODE_DONE are set.
+
+Copies already queued are sent normally. A write to MODE while BUSY is high
+updates the value that the running transition applies, and no second
+transition starts. Every write starts a transition, also one that changes
+nothing.
+
+The transition lasts until the last frame in flight at the write has ended,
+at most one maximum frame time at the slowest enabled ring port speed (about
+1.64 ms at 10 Mb/s), plus the flush of at most 4,096 core cycles. An
+interlink sender that stalls in mid-frame lengthens it. A frame that never
+ends (a stopped receive clock with no cut-through reader) holds the
+transition until the port is reset, disabled or loses its link.
+
+Known limit: because the flush empties the duplicate table, a frame whose
+first copy was handled before the transition and whose second copy arrives
+after it is handled again.
+
+Register writes and frames in flight
+------------------------------------
+
+MODE, NET_ID and LAN_B change only through a transition. Every other
+register takes effect in the cycle after its write. A frame whose first
+byte arrives after the write response uses the new value. For a frame
+already in flight, each decision uses either the old or the new value, and
+the order is free. The own MAC is latched per frame at its header decision.
+
+Targets
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Target
+     - Value
+   * - ring-to-ring latency, 1 Gb/s, idle egress, SFD in to SFD out, any
+       length and class
+     - under 600 ns
+   * - residence time error per node (with the transparent clock), over
+       10,000 event messages with background traffic up to 90% on every
+       port
+     - within plus or minus 6 ns, mean within plus or minus 1 ns
+   * - path cut at line rate with minimum frames on both ring ports
+     - nothing lost, every frame delivered to the interlink exactly once
+   * - servo against a double-precision model (with the servo)
+     - within 2 ns
+
+Budgets
+-------
+
+Ring-to-ring latency at 1 Gb/s with an idle egress, for an HSR-tagged frame
+(decided at word 2): word complete 192 ns, input registers 16 ns, receive CDC 16 ns,
+parse and decision 26 ns, lookup arbitration up to 26 ns, enqueue 10 ns, two
+TDM reads with RAM latency 47 ns, transmit CDC 24 ns, MAC start and output
+registers 16 ns, preamble and SFD 64 ns. That is about 437 ns. An HSR-tagged
+PTP message is decided at word 3, which adds 64 ns (about 501 ns).
+
+The receive and transmit event synchronizers each add at most 1.3 ns after
+mean compensation, and timestamp quantization is below 0.1 ns, so the
+residence error is within 2.7 ns against the 6 ns target.
+
+At 1 Gb/s minimum-size frames arrive at 1.49 M/s per port, one per 258 core
+cycles. The duplicate table takes 192 M requests/s against at most about
+8 M/s. The TDM slot of the interlink (384 MB/s each way) is above the
+250 MB/s of deliveries at line rate.
