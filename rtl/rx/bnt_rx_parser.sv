@@ -1,0 +1,686 @@
+// Receive parser of one port: header and end records, PTP fields, ingress timestamp.
+module bnt_rx_parser
+  import bnt_pkg::*;
+  import bnt_cfg_pkg::*;
+#(
+    parameter port_e PORT = PORT_A,
+    parameter int    TS_DEPTH = 4
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  rx_word_t           i_word,
+    input  logic               i_word_fire,
+    input  logic               i_sfd,
+    input  tstamp_t            i_now,
+    input  speed_e             i_speed,
+    input  logic        [31:0] i_rx_latency,
+    output hdr_rec_t           o_hdr,
+    output logic               o_hdr_valid,
+    output eof_rec_t           o_eof,
+    output logic               o_eof_valid,
+    output ptp_fields_t        o_ptp,
+    output logic               o_ptp_valid,
+    output port_ev_t           o_ev
+);
+
+  // Words of one port fire at most once per TDM round; records and the timestamp
+  // pipeline rely on at least MIN_FIRE_GAP cycles between fires.
+  localparam int MIN_FIRE_GAP = 4;
+
+  localparam int HDR_WORDS = 7;  // bytes 0..55 hold every parsed field
+  localparam int WIDX_W = 3;
+  localparam int SEEN_W = 7;
+  localparam logic [SEEN_W-1:0] SEEN_MAX = SEEN_W'(64);
+  localparam int TS_PTR_W = $clog2(TS_DEPTH) + 1;
+
+  localparam logic [MAC_W-1:0] LINK_LOCAL_DA = 48'h0180C2000000;
+  localparam logic [MAC_W-9:0] SUPERVISION_DA = 40'h01154E0001;
+  localparam logic [ETYPE_W-1:0] ETYPE_EMPTY = '0;
+  localparam int ETH_HDR_BYTES = 14;
+
+  // ---------------------------------------------------------------------------
+  // TIMESTAMP COMPENSATION CONSTANTS (2^-16 ns)
+  // ---------------------------------------------------------------------------
+  // The MAC toggles the SFD synchronizer 2 receive cycles after the SFD sample edge.
+  // The synchronizer takes the first core edge after the toggle (half a cycle late on
+  // average), then two more edges until its pulse is seen, and the time base is
+  // captured in that cycle: 2.5 core cycles on average. A time base value stands for
+  // the core edge that starts its cycle. Port C is timed at the presentation cycle
+  // itself, so it subtracts only the capture pipeline and no PHY latency.
+  localparam logic [31:0] NS_CF = 32'd65536;
+  localparam logic [31:0] MAC_CF_1000 = 2 * 8 * NS_CF;
+  localparam logic [31:0] MAC_CF_100 = 2 * 40 * NS_CF;
+  localparam logic [31:0] MAC_CF_10 = 2 * 400 * NS_CF;
+  localparam logic [31:0] SYNC_CF = (5 * CORE_PERIOD_CF) / 2;
+  localparam logic [31:0] CAPTURE_CF = 32'd0;  // i_now taken in the pulse cycle
+
+  typedef struct packed {
+    logic [FNUM_W-1:0] label;
+    tstamp_t           now;
+  } ts_entry_t;
+
+  function automatic logic [7:0] get_byte(logic [HDR_WORDS-1:0][WORD_W-1:0] words, int index);
+    return words[index/WORD_BYTES][8*(index%WORD_BYTES)+:8];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // WORD CAPTURE
+  // ---------------------------------------------------------------------------
+  logic [HDR_WORDS-1:0][WORD_W-1:0] words_r;
+  logic [     WIDX_W:0]             words_seen_r;  // saturates at 8
+  logic [   SEEN_W-1:0]             bytes_seen_r;  // saturates at 64
+  logic [   SEEN_W-1:0]             bytes_seen_base;
+  logic                             frame_open_r;
+  logic                             eof_seen_r;
+  logic [    LEN_W-1:0]             len_r;  // bytes of the full words so far
+  logic [   WORD_W-1:0]             prev_data_r;
+  logic                             sof_fire;
+  logic                             eof_fire;
+  logic [     WIDX_W:0]             word_index;
+
+  assign sof_fire = i_word_fire && i_word.sof;
+  assign eof_fire = i_word_fire && i_word.eof;
+  assign word_index = i_word.sof ? '0 : words_seen_r;
+  assign bytes_seen_base = i_word.sof ? '0 : bytes_seen_r;
+
+  // Header words are reset because the class and record-valid logic reads them; a
+  // netlist started from unknown values would otherwise leave reset with x on them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      words_r <= '0;
+    end else if (i_word_fire && word_index < (WIDX_W + 1)'(HDR_WORDS)) begin
+      words_r[word_index[WIDX_W-1:0]] <= i_word.data;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_word_fire && !i_word.eof) begin
+      prev_data_r <= i_word.data;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      words_seen_r <= '0;
+      bytes_seen_r <= '0;
+      frame_open_r <= 1'b0;
+      eof_seen_r   <= 1'b0;
+      len_r        <= '0;
+    end else if (i_word_fire) begin
+      words_seen_r <= word_index[WIDX_W] ? word_index : word_index + 1'b1;
+      bytes_seen_r <= (bytes_seen_base >= SEEN_MAX - SEEN_W'(WORD_BYTES))
+                    ? SEEN_MAX : bytes_seen_base + SEEN_W'(i_word.nbytes);
+      frame_open_r <= !i_word.eof;
+      eof_seen_r <= i_word.eof;
+      len_r <= (i_word.sof ? '0 : len_r) + (i_word.eof ? '0 : LEN_W'(WORD_BYTES));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FIELD DECODE
+  // ---------------------------------------------------------------------------
+  // Layout from the VLAN and HSR tags: EtherType after SA at T (12 or 16), the
+  // encapsulated EtherType at E (T or T + 6), the PTP header at P = E + 2. Each
+  // field is a 2- or 4-way mux of fixed byte slices.
+  localparam int PTP_BYTES = 32;  // through sequenceId
+  localparam int TAG_BYTES = 4;  // path and LSDU size, sequence number
+
+  logic         [      7:0] frame_byte  [HDR_WORDS*WORD_BYTES];
+  logic         [      7:0] ptp_byte    [           PTP_BYTES];
+  logic         [      7:0] tag_byte    [           TAG_BYTES];
+  logic                     have_da;
+  logic                     have_sa;
+  logic                     vlan;
+  logic                     hsr;
+  logic                     lsdu_known;
+  logic         [      5:0] p_off;
+  logic                     etype_known;
+  logic                     flag_known;
+  logic                     ptp_known;
+  logic         [     15:0] etype;
+  logic                     is_ptp;
+  logic         [MAC_W-1:0] da;
+  logic         [MAC_W-1:0] sa;
+  frame_class_e             cls;
+  hdr_rec_t                 hdr_fields;
+  ptp_fields_t              ptp_fields;
+
+  always_comb begin
+    for (int index = 0; index < HDR_WORDS * WORD_BYTES; index++) begin
+      frame_byte[index] = get_byte(words_r, index);
+    end
+  end
+
+  function automatic logic have_byte(logic [SEEN_W-1:0] seen, int index);
+    return int'(seen) > index;
+  endfunction
+
+  assign have_da = have_byte(bytes_seen_r, 5);
+  assign have_sa = have_byte(bytes_seen_r, 11);
+  assign vlan    = have_byte(bytes_seen_r, 13) && {frame_byte[12], frame_byte[13]} == ETYPE_VLAN;
+
+  // HSR tag
+  always_comb begin
+    if (vlan) begin
+      hsr        = have_byte(bytes_seen_r, 17) && {frame_byte[16], frame_byte[17]} == ETYPE_HSR;
+      lsdu_known = have_byte(bytes_seen_r, 19);
+      for (int index = 0; index < TAG_BYTES; index++) begin
+        tag_byte[index] = frame_byte[18+index];
+      end
+    end else begin
+      hsr        = have_byte(bytes_seen_r, 13) && {frame_byte[12], frame_byte[13]} == ETYPE_HSR;
+      lsdu_known = have_byte(bytes_seen_r, 15);
+      for (int index = 0; index < TAG_BYTES; index++) begin
+        tag_byte[index] = frame_byte[14+index];
+      end
+    end
+  end
+
+  // Encapsulated EtherType and PTP header
+  always_comb begin
+    unique case ({
+      vlan, hsr
+    })
+      2'b00: begin
+        p_off       = 6'd14;
+        etype_known = have_byte(bytes_seen_r, 13);
+        flag_known  = have_byte(bytes_seen_r, 21);
+        ptp_known   = have_byte(bytes_seen_r, 45);
+        for (int index = 0; index < PTP_BYTES; index++) begin
+          ptp_byte[index] = frame_byte[14+index];
+        end
+      end
+      2'b10: begin
+        p_off       = 6'd18;
+        etype_known = have_byte(bytes_seen_r, 17);
+        flag_known  = have_byte(bytes_seen_r, 25);
+        ptp_known   = have_byte(bytes_seen_r, 49);
+        for (int index = 0; index < PTP_BYTES; index++) begin
+          ptp_byte[index] = frame_byte[18+index];
+        end
+      end
+      2'b01: begin
+        p_off       = 6'd20;
+        etype_known = have_byte(bytes_seen_r, 19);
+        flag_known  = have_byte(bytes_seen_r, 27);
+        ptp_known   = have_byte(bytes_seen_r, 51);
+        for (int index = 0; index < PTP_BYTES; index++) begin
+          ptp_byte[index] = frame_byte[20+index];
+        end
+      end
+      default: begin
+        p_off       = 6'd24;
+        etype_known = have_byte(bytes_seen_r, 23);
+        flag_known  = have_byte(bytes_seen_r, 31);
+        ptp_known   = have_byte(bytes_seen_r, 55);
+        for (int index = 0; index < PTP_BYTES; index++) begin
+          ptp_byte[index] = frame_byte[24+index];
+        end
+      end
+    endcase
+  end
+
+  always_comb begin
+    unique case ({
+      vlan, hsr
+    })
+      2'b00:   etype = {frame_byte[12], frame_byte[13]};
+      2'b10:   etype = {frame_byte[16], frame_byte[17]};
+      2'b01:   etype = {frame_byte[18], frame_byte[19]};
+      default: etype = {frame_byte[22], frame_byte[23]};
+    endcase
+    if (!etype_known) begin
+      etype = ETYPE_EMPTY;
+    end
+  end
+
+  assign is_ptp = etype_known && etype == ETYPE_PTP;
+  assign da = have_da ? {frame_byte[0], frame_byte[1], frame_byte[2],
+                         frame_byte[3], frame_byte[4], frame_byte[5]} : '0;
+  assign sa = have_sa ? {frame_byte[6], frame_byte[7], frame_byte[8],
+                         frame_byte[9], frame_byte[10], frame_byte[11]} : '0;
+
+  always_comb begin
+    ptp_fields          = '0;
+    ptp_fields.msg_type = ptp_byte[0][3:0];
+    ptp_fields.domain   = ptp_byte[4];
+    ptp_fields.flags    = {ptp_byte[6], ptp_byte[7]};
+    for (int index = 0; index < 8; index++) begin
+      ptp_fields.cf[8*(7-index)+:8] = ptp_byte[8+index];
+    end
+    for (int index = 0; index < 10; index++) begin
+      ptp_fields.src_port_id[8*(9-index)+:8] = ptp_byte[20+index];
+    end
+    ptp_fields.seq_id     = {ptp_byte[30], ptp_byte[31]};
+    ptp_fields.hdr_offset = p_off;
+  end
+
+  // Frame class
+  always_comb begin
+    if (is_ptp) begin
+      unique case (ptp_fields.msg_type)
+        PTP_SYNC, PTP_DELAY_REQ: cls = CLASS_PTP_EVENT;
+        PTP_PDELAY_REQ, PTP_PDELAY_RESP, PTP_PDELAY_RESP_FU: cls = CLASS_PDELAY;
+        default: cls = CLASS_PTP_GENERAL;
+      endcase
+    end else if (da[MAC_W-1:4] == LINK_LOCAL_DA[MAC_W-1:4]) begin
+      cls = CLASS_LINK_LOCAL;
+    end else if (etype == ETYPE_PRP_SUP && da[MAC_W-1:8] == SUPERVISION_DA) begin
+      cls = CLASS_SUPERVISION;
+    end else begin
+      cls = CLASS_PLAIN;
+    end
+  end
+
+  always_comb begin
+    hdr_fields          = '0;
+    hdr_fields.port     = PORT;
+    hdr_fields.da       = da;
+    hdr_fields.sa       = sa;
+    hdr_fields.vlan     = vlan;
+    hdr_fields.pcp      = vlan ? frame_byte[14][7:5] : '0;
+    hdr_fields.hsr      = hsr;
+    hdr_fields.hsr_path = hsr ? tag_byte[0][7:4] : '0;
+    hdr_fields.hsr_lsdu = hsr ? {tag_byte[0][3:0], tag_byte[1]} : '0;
+    hdr_fields.hsr_seq  = hsr ? {tag_byte[2], tag_byte[3]} : '0;
+    hdr_fields.etype    = etype;
+    hdr_fields.cls      = cls;
+    hdr_fields.two_step = is_ptp && ptp_fields.flags[9];
+  end
+
+  // ---------------------------------------------------------------------------
+  // SFD TIMESTAMP QUEUE AND PAIRING
+  // ---------------------------------------------------------------------------
+  ts_entry_t [TS_DEPTH-1:0] ts_mem_r;
+  logic      [TS_PTR_W-1:0] ts_wr_r;
+  logic      [TS_PTR_W-1:0] ts_rd_r;
+  logic      [TS_PTR_W-1:0] ts_level;
+  logic      [  FNUM_W-1:0] sfd_count_r;
+  logic                     ts_push;
+  logic      [TS_PTR_W-1:0] ts_pop_count;
+  logic                     pair_found;
+  logic                     pair_head;
+  logic      [TS_PTR_W-1:0] pair_index;
+
+  assign ts_level = ts_wr_r - ts_rd_r;
+  assign ts_push  = i_sfd && ts_level < TS_PTR_W'(TS_DEPTH);
+
+  // Drop entries older than the frame, take the matching one, keep newer ones
+  always_comb begin
+    logic              blocked;
+    logic [FNUM_W-1:0] distance;
+    logic [FNUM_W-1:0] entry_label;
+    pair_found   = 1'b0;
+    pair_index   = '0;
+    ts_pop_count = '0;
+    blocked      = 1'b0;
+    for (int index = 0; index < TS_DEPTH; index++) begin
+      entry_label = ts_mem_r[ts_rd_r[TS_PTR_W-2:0]+(TS_PTR_W-1)'(index)].label;
+      distance = i_word.fnum - entry_label;
+      if (TS_PTR_W'(index) < ts_level && !pair_found && !blocked) begin
+        if (distance == '0) begin
+          pair_found   = 1'b1;
+          pair_index   = TS_PTR_W'(index);
+          ts_pop_count = TS_PTR_W'(index + 1);
+        end else if (!distance[FNUM_W-1] || distance == {1'b1, {(FNUM_W - 1) {1'b0}}}) begin
+          ts_pop_count = TS_PTR_W'(index + 1);
+        end else begin
+          blocked = 1'b1;
+        end
+      end
+    end
+    pair_head = pair_found && pair_index == '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ts_push) begin
+      ts_mem_r[ts_wr_r[TS_PTR_W-2:0]] <= '{label: sfd_count_r, now: i_now};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sfd_count_r <= '0;
+      ts_wr_r     <= '0;
+      ts_rd_r     <= '0;
+    end else begin
+      sfd_count_r <= sfd_count_r + FNUM_W'(i_sfd);
+      ts_wr_r     <= ts_wr_r + TS_PTR_W'(ts_push);
+      ts_rd_r     <= ts_rd_r + (sof_fire ? ts_pop_count : '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TIMESTAMP COMPENSATION PIPELINE
+  // ---------------------------------------------------------------------------
+  logic        [            31:0] comp_fixed;
+  logic        [            31:0] comp_r;
+  logic        [NS_W+SUBNS_W-1:0] comp_wrap_r;
+  tstamp_t                        raw_r;
+  logic                           raw_valid_r;
+  logic                           raw_ok_r;
+  logic        [            31:0] rtime_low_r;
+  logic                           rtime_borrow_r;
+  logic        [    RTIME_W-33:0] rtime_high_r;
+  logic        [    RTIME_W-33:0] rtime_high_dec_r;
+  logic        [        NS_W-1:0] ns_wrapped_r;
+  logic        [       SEC_W-1:0] sec_dec_r;
+  logic        [     SUBNS_W-1:0] subns_r;
+  logic signed [          NS_W:0] ns_diff_r;
+  logic        [       SEC_W-1:0] sec_r;
+  logic        [     EPOCH_W-1:0] epoch_r;
+  logic                           mid_valid_r;
+  logic                           mid_ok_r;
+  tstamp_t                        ts_r;
+  logic                           ts_ok_r;
+  logic                           ts_ready_r;
+  logic                           mismatch_r;
+
+  always_comb begin
+    if (PORT == PORT_C) begin
+      comp_fixed = CAPTURE_CF;
+    end else begin
+      unique case (i_speed)
+        SPEED_100: comp_fixed = MAC_CF_100 + SYNC_CF + CAPTURE_CF;
+        SPEED_10:  comp_fixed = MAC_CF_10 + SYNC_CF + CAPTURE_CF;
+        default:   comp_fixed = MAC_CF_1000 + SYNC_CF + CAPTURE_CF;
+      endcase
+    end
+  end
+
+  // One second less the compensation, for a result that wraps below zero ns. Both
+  // values follow quasi-static settings, so the extra register stage is harmless.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      comp_r      <= '0;
+      comp_wrap_r <= '0;
+    end else begin
+      comp_r      <= comp_fixed + ((PORT == PORT_C) ? 32'd0 : i_rx_latency);
+      comp_wrap_r <= {NS_PER_SEC[NS_W-1:0], {SUBNS_W{1'b0}}} - {14'd0, comp_r};
+    end
+  end
+
+  // Stage 0: the paired capture
+  always_ff @(posedge i_clk) begin
+    if (sof_fire) begin
+      raw_r <= ts_mem_r[ts_rd_r[TS_PTR_W-2:0]+pair_index[TS_PTR_W-2:0]].now;
+    end
+  end
+
+  // Stage 1: low halves, with both outcomes of each borrow prepared so that stage 2 is
+  // only a choice
+  always_ff @(posedge i_clk) begin
+    if (raw_valid_r) begin
+      {rtime_borrow_r, rtime_low_r} <= {1'b0, raw_r.rtime[31:0]} - {1'b0, comp_r};
+      rtime_high_r <= raw_r.rtime[RTIME_W-1:32];
+      rtime_high_dec_r <= raw_r.rtime[RTIME_W-1:32] - 1'b1;
+      {ns_diff_r, subns_r} <= {1'b0, raw_r.tod.ns, raw_r.tod.subns} - {15'd0, comp_r};
+      ns_wrapped_r <= NS_W'(({raw_r.tod.ns, raw_r.tod.subns} + comp_wrap_r) >> SUBNS_W);
+      sec_r <= raw_r.tod.sec;
+      sec_dec_r <= raw_r.tod.sec - 1'b1;
+      epoch_r <= raw_r.epoch;
+    end
+  end
+
+  // Stage 2: high half and the nanosecond wrap
+  always_ff @(posedge i_clk) begin
+    if (mid_valid_r) begin
+      ts_r.rtime     <= {rtime_borrow_r ? rtime_high_dec_r : rtime_high_r, rtime_low_r};
+      ts_r.tod.subns <= subns_r;
+      if (ns_diff_r < 0) begin
+        ts_r.tod.ns  <= ns_wrapped_r;
+        ts_r.tod.sec <= sec_dec_r;
+      end else begin
+        ts_r.tod.ns  <= NS_W'(ns_diff_r);
+        ts_r.tod.sec <= sec_r;
+      end
+      ts_r.epoch <= epoch_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      raw_valid_r <= 1'b0;
+      raw_ok_r    <= 1'b0;
+      mid_valid_r <= 1'b0;
+      mid_ok_r    <= 1'b0;
+      ts_ok_r     <= 1'b0;
+      ts_ready_r  <= 1'b0;
+      mismatch_r  <= 1'b0;
+    end else begin
+      raw_valid_r <= sof_fire;
+      raw_ok_r    <= sof_fire ? pair_head : raw_ok_r;
+      mid_valid_r <= raw_valid_r;
+      mid_ok_r    <= raw_valid_r ? raw_ok_r : mid_ok_r;
+      ts_ok_r     <= mid_valid_r ? mid_ok_r : ts_ok_r;
+      ts_ready_r  <= mid_valid_r || (ts_ready_r && !sof_fire);
+      mismatch_r  <= sof_fire && !pair_head;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // HEADER AND PTP RECORDS
+  // ---------------------------------------------------------------------------
+  logic        decide;
+  logic        decide_runt;
+  logic        hdr_done_r;
+  logic        ptp_done_r;
+  hdr_rec_t    hdr_r;
+  logic        hdr_valid_r;
+  logic        ptp_valid_r;
+  ptp_fields_t ptp_r;
+
+  assign decide = (frame_open_r || eof_seen_r) && !hdr_done_r && ts_ready_r
+                && etype_known && (!is_ptp || flag_known);
+  assign decide_runt = eof_seen_r && !hdr_done_r && ts_ready_r && !decide;
+
+  always_ff @(posedge i_clk) begin
+    if (decide || decide_runt) begin
+      hdr_r          <= hdr_fields;
+      hdr_r.ts       <= ts_r;
+      hdr_r.ts_valid <= ts_ok_r;
+      if (decide_runt) begin
+        hdr_r.cls      <= CLASS_RUNT;
+        hdr_r.two_step <= 1'b0;
+      end
+    end
+    if (!ptp_done_r && is_ptp && ptp_known) begin
+      ptp_r <= ptp_fields;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_done_r  <= 1'b0;
+      ptp_done_r  <= 1'b0;
+      hdr_valid_r <= 1'b0;
+      ptp_valid_r <= 1'b0;
+    end else begin
+      hdr_valid_r <= decide || decide_runt;
+      ptp_valid_r <= (frame_open_r || eof_seen_r) && !ptp_done_r && is_ptp && ptp_known;
+      if (sof_fire) begin
+        hdr_done_r <= 1'b0;
+        ptp_done_r <= 1'b0;
+      end else begin
+        hdr_done_r <= hdr_done_r || decide || decide_runt;
+        ptp_done_r <= ptp_done_r || (is_ptp && ptp_known);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // END RECORD
+  // ---------------------------------------------------------------------------
+  // Stage 1 takes the last six bytes from the eof word and the word before it
+  logic       [  WORD_W-1:0] eof_data_r;
+  logic       [NBYTES_W-1:0] eof_nbytes_r;
+  rx_status_t                eof_status_r;
+  logic                      end1_valid_r;
+  logic                      end2_valid_r;
+  logic       [   LEN_W-1:0] end_len_r;
+  logic       [   LEN_W-1:0] end_lsdu_r;  // expected LSDU size
+  rx_status_t                end_status_r;
+  logic                      end_hsr_r;
+  logic       [        11:0] end_hsr_lsdu_r;
+  logic       [        47:0] end_trailer_r;
+  logic       [2*WORD_W-1:0] tail_window;
+  logic       [        47:0] trailer;
+  logic       [   LEN_W-1:0] end_len;
+  eof_rec_t                  eof_r;
+  logic                      eof_valid_r;
+  port_ev_t                  ev_r;
+  port_ev_t                  ev_nxt;
+  eof_rec_t                  eof_nxt;
+  logic                      eof_emit;
+
+  always_ff @(posedge i_clk) begin
+    if (eof_fire) begin
+      eof_data_r   <= i_word.data;
+      eof_nbytes_r <= i_word.nbytes;
+      eof_status_r <= i_word.status;
+    end
+  end
+
+  assign tail_window = {eof_data_r, prev_data_r};
+  always_comb begin
+    trailer = tail_window[8*(WORD_BYTES-RCT_BYTES)+:48];
+    for (int count = 1; count <= WORD_BYTES; count++) begin
+      if (eof_nbytes_r == NBYTES_W'(count)) begin
+        trailer = tail_window[8*(WORD_BYTES+count-RCT_BYTES)+:48];
+      end
+    end
+  end
+  assign end_len = len_r + LEN_W'(eof_nbytes_r);
+
+  always_ff @(posedge i_clk) begin
+    if (end1_valid_r) begin
+      end_len_r      <= end_len;
+      end_lsdu_r     <= end_len - LEN_W'(ETH_HDR_BYTES) - (vlan ? LEN_W'(VLAN_TAG_BYTES) : '0);
+      end_status_r   <= eof_status_r;
+      end_hsr_r      <= hsr && lsdu_known;
+      end_hsr_lsdu_r <= {tag_byte[0][3:0], tag_byte[1]};
+      end_trailer_r  <= trailer;
+    end
+  end
+
+  // Stage 2: size checks, counters
+  logic        rct_suffix_ok;
+  logic [11:0] rct_lsdu;
+  logic        rct_long_enough;
+
+  assign rct_suffix_ok = {end_trailer_r[39:32], end_trailer_r[47:40]} == ETYPE_PRP_SUP;
+  assign rct_lsdu = {end_trailer_r[19:16], end_trailer_r[31:24]};
+  assign rct_long_enough = end_lsdu_r >= LEN_W'(RCT_BYTES)
+                        && end_len_r >= LEN_W'(ETH_HDR_BYTES + RCT_BYTES);
+
+  always_comb begin
+    eof_nxt             = '0;
+    eof_nxt.port        = PORT;
+    eof_nxt.len         = end_len_r;
+    eof_nxt.status      = end_status_r;
+    eof_nxt.hsr_lsdu_ok = end_hsr_r && end_hsr_lsdu_r == end_lsdu_r;
+    eof_nxt.rct         = rct_long_enough && rct_suffix_ok && rct_lsdu == end_lsdu_r;
+    eof_nxt.rct_seq     = {end_trailer_r[7:0], end_trailer_r[15:8]};
+    eof_nxt.rct_lan     = end_trailer_r[23:20];
+  end
+
+  assign eof_emit = end2_valid_r && hdr_done_r;
+
+  // One counter per frame, the first that applies
+  always_comb begin
+    ev_nxt                = '0;
+    ev_nxt.rx_ts_mismatch = mismatch_r;
+    if (eof_emit) begin
+      if (end_status_r.trunc) begin
+        ev_nxt.rx_trunc = 1'b1;
+      end else if (end_status_r.oversize) begin
+        ev_nxt.rx_oversize = 1'b1;
+      end else if (end_status_r.runt) begin
+        ev_nxt.rx_runt = 1'b1;
+      end else if (end_status_r.align_err) begin
+        ev_nxt.rx_align_err = 1'b1;
+      end else if (end_status_r.rx_err) begin
+        ev_nxt.rx_err = 1'b1;
+      end else if (end_status_r.fcs_err) begin
+        ev_nxt.rx_fcs_err = 1'b1;
+      end else begin
+        ev_nxt.rx_good     = 1'b1;
+        ev_nxt.rx_lsdu_err = end_hsr_r && !eof_nxt.hsr_lsdu_ok;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end1_valid_r <= 1'b0;
+      end2_valid_r <= 1'b0;
+      eof_valid_r  <= 1'b0;
+      eof_r        <= '0;
+      ev_r         <= '0;
+    end else begin
+      end1_valid_r <= eof_fire;
+      end2_valid_r <= end1_valid_r || (end2_valid_r && !eof_emit);
+      eof_valid_r  <= eof_emit;
+      if (eof_emit) begin
+        eof_r <= eof_nxt;
+      end
+      ev_r <= ev_nxt;
+    end
+  end
+
+  assign o_hdr       = hdr_r;
+  assign o_hdr_valid = hdr_valid_r;
+  assign o_eof       = eof_r;
+  assign o_eof_valid = eof_valid_r;
+  assign o_ptp       = ptp_r;
+  assign o_ptp_valid = ptp_valid_r;
+  assign o_ev        = ev_r;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic hdr_owed_eof;  // header out, end record not yet
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_owed_eof <= 1'b0;
+    end else if (o_hdr_valid) begin
+      hdr_owed_eof <= 1'b1;
+    end else if (o_eof_valid) begin
+      hdr_owed_eof <= 1'b0;
+    end
+  end
+
+  for (genvar gap = 1; gap < MIN_FIRE_GAP; gap++) begin : g_fire_gap
+    a_fire_gap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_fire |-> ##gap !i_word_fire);
+  end
+  a_sof_between_frames :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_word_fire |-> i_word.sof == !frame_open_r);
+  a_one_hdr_per_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_valid |-> !hdr_owed_eof);
+  a_eof_after_hdr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_eof_valid |-> hdr_owed_eof && !o_hdr_valid);
+  a_eof_before_next_sof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sof_fire |-> !end1_valid_r && (!end2_valid_r || eof_emit));
+  a_ts_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ts_level <= TS_PTR_W'(TS_DEPTH));
+  a_ts_ready_for_hdr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (decide || decide_runt) |-> !raw_valid_r && !mid_valid_r);
+  a_one_counter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      {o_ev.rx_good, o_ev.rx_fcs_err, o_ev.rx_err, o_ev.rx_align_err,
+                o_ev.rx_runt, o_ev.rx_oversize, o_ev.rx_trunc}
+  ) == (o_eof_valid ? 1 : 0));
+  a_other_counters_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_ev.rx_wrong_lan && !o_ev.rx_own_drop && !o_ev.rx_adm_drop && !o_ev.tx_frames
+    && !o_ev.tx_underrun && !o_ev.tx_tail_drop && !o_ev.tx_bad);
+`endif
+
+endmodule
