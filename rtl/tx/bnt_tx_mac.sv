@@ -1,0 +1,161 @@
+// Transmit MAC of a ring port: word crossing into the transmit clock and GMII/MII sender.
+module bnt_tx_mac
+  import bnt_pkg::*;
+#(
+    parameter int FIFO_DEPTH_LOG2 = 3
+) (
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  mac_word_t       i_word,
+    input  logic            i_word_valid,
+    output logic            o_word_ready,
+    input  logic            i_enable,
+    input  speed_e          i_speed,
+    output logic            o_start,       // core pulse per preamble start
+    output logic            o_underrun,    // core pulse
+    output logic            o_active,
+    input  logic            i_tx_clk,
+    input  logic            i_tx_rst_n,
+    output logic      [7:0] o_txd,
+    output logic            o_tx_en,
+    output logic            o_tx_er
+);
+
+  localparam int MAC_WORD_W = $bits(mac_word_t);
+  localparam int LEVEL_W = FIFO_DEPTH_LOG2 + 1;
+  localparam int CTRL_W = 3;
+
+  // ---------------------------------------------------------------------------
+  // CORE SIDE
+  // ---------------------------------------------------------------------------
+  // Words are taken and dropped while the crossing is down or the port is disabled,
+  // so the buffer can flush the port's queue.
+  logic run_r;  // out of reset, so no word is taken in reset
+  logic wr_ready;
+  logic wr_active;
+  logic wr_open;
+  logic start_active;
+  logic underrun_active;
+
+  assign wr_open      = wr_active && i_enable;
+  assign o_word_ready = run_r && (wr_open ? wr_ready : 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+    end
+  end
+
+  assign o_active = wr_active && start_active && underrun_active;
+
+  // ---------------------------------------------------------------------------
+  // CROSSING
+  // ---------------------------------------------------------------------------
+  logic                    rd_valid;
+  logic                    rd_ready;
+  logic   [MAC_WORD_W-1:0] rd_data;
+  logic                    rd_active;
+  logic   [   LEVEL_W-1:0] rd_level;
+  logic                    tx_start;
+  logic                    tx_underrun;
+  logic                    tx_enable;
+  speed_e                  tx_speed;
+  logic   [    CTRL_W-1:0] tx_ctrl;
+  logic                    start_src_active;
+  logic                    underrun_src_active;
+  logic                    tx_active;
+
+  bnt_cdc_fifo #(
+      .WIDTH     (MAC_WORD_W),
+      .DEPTH_LOG2(FIFO_DEPTH_LOG2)
+  ) u_fifo (
+      .i_wr_clk   (i_clk),
+      .i_wr_rst_n (i_rst_n),
+      .i_wr_valid (i_word_valid && wr_open),
+      .o_wr_ready (wr_ready),
+      .i_wr_data  (i_word),
+      .o_wr_active(wr_active),
+      .i_rd_clk   (i_tx_clk),
+      .i_rd_rst_n (i_tx_rst_n),
+      .o_rd_valid (rd_valid),
+      .i_rd_ready (rd_ready),
+      .o_rd_data  (rd_data),
+      .o_rd_active(rd_active),
+      .o_rd_level (rd_level)
+  );
+
+  bnt_sync_bit #(
+      .WIDTH      (CTRL_W),
+      .RESET_VALUE({1'b0, SPEED_1000})
+  ) u_sync_ctrl (
+      .i_clk  (i_tx_clk),
+      .i_rst_n(i_tx_rst_n),
+      .i_async({i_enable, i_speed}),
+      .o_sync (tx_ctrl)
+  );
+
+  assign tx_enable = tx_ctrl[CTRL_W-1];
+  assign tx_speed  = speed_e'(tx_ctrl[CTRL_W-2:0]);
+
+  bnt_sync_pulse u_sync_start (
+      .i_src_clk   (i_tx_clk),
+      .i_src_rst_n (i_tx_rst_n),
+      .i_src_pulse (tx_start),
+      .o_src_active(start_src_active),
+      .i_dst_clk   (i_clk),
+      .i_dst_rst_n (i_rst_n),
+      .o_dst_pulse (o_start),
+      .o_dst_active(start_active)
+  );
+
+  bnt_sync_pulse u_sync_underrun (
+      .i_src_clk   (i_tx_clk),
+      .i_src_rst_n (i_tx_rst_n),
+      .i_src_pulse (tx_underrun),
+      .o_src_active(underrun_src_active),
+      .i_dst_clk   (i_clk),
+      .i_dst_rst_n (i_rst_n),
+      .o_dst_pulse (o_underrun),
+      .o_dst_active(underrun_active)
+  );
+
+  // ---------------------------------------------------------------------------
+  // TRANSMIT SIDE
+  // ---------------------------------------------------------------------------
+  // The sender runs only while all three crossings are up, so no start event is lost.
+  assign tx_active = rd_active && start_src_active && underrun_src_active;
+
+  bnt_tx_gmii #(
+      .LEVEL_W(LEVEL_W)
+  ) u_gmii (
+      .i_tx_clk    (i_tx_clk),
+      .i_tx_rst_n  (i_tx_rst_n),
+      .i_active    (tx_active),
+      .i_enable    (tx_enable),
+      .i_speed     (tx_speed),
+      .i_word      (mac_word_t'(rd_data)),
+      .i_word_valid(rd_valid),
+      .o_word_ready(rd_ready),
+      .i_level     (rd_level),
+      .o_txd       (o_txd),
+      .o_tx_en     (o_tx_en),
+      .o_tx_er     (o_tx_er),
+      .o_start     (tx_start),
+      .o_underrun  (tx_underrun)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_drop_when_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r && !wr_open |-> o_word_ready);
+  a_no_take_in_reset :
+  assert property (@(posedge i_clk) $past(!i_rst_n) && !i_rst_n |-> !o_word_ready);
+  a_tx_en_needs_crossing :
+  assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n) !tx_active |=> !o_tx_en);
+`endif
+
+endmodule

@@ -1,0 +1,248 @@
+// Transmit path of one egress port: frame edits, sideband, counters and egress time.
+module bnt_tx_path
+  import bnt_pkg::*;
+#(
+    parameter port_e PORT = PORT_A
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  tx_word_t         i_word,
+    input  logic             i_word_valid,
+    output logic             o_word_ready,
+    input  tx_desc_t         i_desc,             // with the sof word
+    output mac_word_t        o_word,
+    output logic             o_word_valid,
+    input  logic             i_word_ready,
+    output m_tuser_t         o_tuser,            // for egress C, stable for the whole frame
+    input  logic             i_start,            // MAC start event (core pulse)
+    input  speed_e           i_speed,
+    input  logic      [31:0] i_tx_latency,
+    input  tstamp_t          i_now,
+    output tstamp_t          o_egress_ts,
+    output logic             o_egress_ts_valid,
+    output logic             o_cut_end,          // a cut-through copy left the path
+    output logic             o_cut_end_bad,
+    output logic      [47:0] o_cut_end_sa,
+    output logic      [15:0] o_cut_end_seq,
+    output logic             o_tx_frame,         // strobe per copy sent (TX_FRAMES)
+    output logic             o_tx_bad            // strobe per copy sent bad (TX_BAD)
+);
+
+  localparam bit RING = (PORT != PORT_C);
+  localparam int CF_W = 32;
+  localparam int TOD_W = NS_W + SUBNS_W;
+  localparam logic [TOD_W-1:0] TOD_WRAP = TOD_W'(NS_PER_SEC) << SUBNS_W;
+
+  // Start event to SFD out, in 2^-16 ns. The start event toggles at the edge that
+  // raises tx_en, and the SFD leaves 7 transmit cycles later at 1 Gb/s and 15 nibble
+  // cycles later at 100 and 10 Mb/s (its upper nibble).
+  localparam logic [CF_W-1:0] SFD_CF_1000 = (7 * 8) << 16;
+  localparam logic [CF_W-1:0] SFD_CF_100 = (15 * 40) << 16;
+  localparam logic [CF_W-1:0] SFD_CF_10 = (15 * 400) << 16;
+  // Mean delay of the start event into i_start. The toggle passes three destination
+  // flops before the edge detect, so the pulse comes 2 cycles after the first sampling
+  // edge, which lies half a cycle after the event on average.
+  localparam int START_SYNC_CYCLES = 2;
+  localparam logic [CF_W-1:0] START_SYNC_CF =
+      ((2 * START_SYNC_CYCLES + 1) * CORE_PERIOD_CF + 1) >> 1;
+  localparam logic [CF_W-1:0] DELAY_CF_1000 = RING ? SFD_CF_1000 - START_SYNC_CF : '0;
+  localparam logic [CF_W-1:0] DELAY_CF_100 = RING ? SFD_CF_100 - START_SYNC_CF : '0;
+  localparam logic [CF_W-1:0] DELAY_CF_10 = RING ? SFD_CF_10 - START_SYNC_CF : '0;
+
+  // ---------------------------------------------------------------------------
+  // FRAME EDITS
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */  // handle, length and edit command end at the edit stage
+  tx_desc_t out_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     out_fire;
+
+  bnt_tx_edit u_edit (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_word      (i_word),
+      .i_word_valid(i_word_valid),
+      .o_word_ready(o_word_ready),
+      .i_desc      (i_desc),
+      .o_word      (o_word),
+      .o_word_valid(o_word_valid),
+      .i_word_ready(i_word_ready),
+      .o_desc      (out_desc)
+  );
+
+  assign out_fire = o_word_valid && i_word_ready;
+
+  // ---------------------------------------------------------------------------
+  // INTERLINK SIDEBAND
+  // ---------------------------------------------------------------------------
+  if (PORT == PORT_C) begin : g_tuser
+    always_comb begin
+      o_tuser         = '0;
+      o_tuser.in_sec  = out_desc.in_sec;
+      o_tuser.in_ns   = out_desc.in_ns;
+      o_tuser.cls     = out_desc.cls;
+      o_tuser.in_port = out_desc.in_port;
+      o_tuser.sof     = 1'b1;
+    end
+  end else begin : g_no_tuser
+    assign o_tuser = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // CUT-THROUGH END AND COUNTERS
+  // ---------------------------------------------------------------------------
+  // A cut-through copy is never edited, so its key is read from the words as they leave.
+  logic [ 1:0] out_index_r;  // word index within the frame, saturating at 3
+  logic [ 1:0] word_index;
+  logic [47:0] sa_r;
+  logic [15:0] seq_r;
+  logic        vlan_r;
+  logic        cut_end_r;
+  logic        cut_end_bad_r;
+  logic        tx_frame_r;
+  logic        tx_bad_r;
+
+  assign word_index = o_word.sof ? 2'd0 : out_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_index_r   <= '0;
+      cut_end_r     <= 1'b0;
+      cut_end_bad_r <= 1'b0;
+      tx_frame_r    <= 1'b0;
+      tx_bad_r      <= 1'b0;
+    end else begin
+      if (out_fire && (word_index != 2'd3)) begin
+        out_index_r <= word_index + 2'd1;
+      end
+      cut_end_r     <= out_fire && o_word.eof && out_desc.cut;
+      cut_end_bad_r <= o_word.bad;
+      tx_frame_r    <= out_fire && o_word.eof;
+      tx_bad_r      <= out_fire && o_word.eof && o_word.bad;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_fire) begin
+      case (word_index)
+        2'd0: sa_r[47:32] <= {o_word.data[55:48], o_word.data[63:56]};
+        2'd1: begin
+          sa_r[31:0] <= {
+            o_word.data[7:0], o_word.data[15:8], o_word.data[23:16], o_word.data[31:24]
+          };
+          vlan_r <= {o_word.data[39:32], o_word.data[47:40]} == ETYPE_VLAN;
+        end
+        2'd2: begin
+          seq_r <= vlan_r ? {o_word.data[39:32], o_word.data[47:40]} :
+                            {o_word.data[7:0], o_word.data[15:8]};
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign o_cut_end     = cut_end_r;
+  assign o_cut_end_bad = cut_end_bad_r;
+  assign o_cut_end_sa  = sa_r;
+  assign o_cut_end_seq = seq_r;
+  assign o_tx_frame    = tx_frame_r;
+  assign o_tx_bad      = tx_bad_r;
+
+  // ---------------------------------------------------------------------------
+  // EGRESS TIME
+  // ---------------------------------------------------------------------------
+  logic    [   CF_W-1:0] delay_r;
+  logic    [     CF_W:0] offset_r;  // start event to SFD out plus PHY latency, never negative
+  tstamp_t               now_r;
+  logic                  now_valid_r;
+  logic    [       32:0] rtime_low_r;
+  logic    [       31:0] rtime_high_r;
+  logic    [    TOD_W:0] tod_sum_r;
+  logic    [  SEC_W-1:0] sec_r;
+  logic    [  SEC_W-1:0] sec_next_r;
+  logic    [EPOCH_W-1:0] epoch_r;
+  logic                  sum_valid_r;
+  logic    [  TOD_W-1:0] tod_wrapped;
+  tstamp_t               egress_ts_r;
+  logic                  egress_ts_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    case (i_speed)
+      SPEED_100: delay_r <= DELAY_CF_100;
+      SPEED_10:  delay_r <= DELAY_CF_10;
+      default:   delay_r <= DELAY_CF_1000;
+    endcase
+    offset_r <= {1'b0, i_tx_latency} + {1'b0, delay_r};
+  end
+
+  // capture
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_valid_r       <= 1'b0;
+      sum_valid_r       <= 1'b0;
+      egress_ts_valid_r <= 1'b0;
+    end else begin
+      now_valid_r       <= i_start;
+      sum_valid_r       <= now_valid_r;
+      egress_ts_valid_r <= sum_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      now_r <= i_now;
+    end
+  end
+
+  // add
+  always_ff @(posedge i_clk) begin
+    rtime_low_r  <= {1'b0, now_r.rtime[31:0]} + {1'b0, offset_r[31:0]};
+    rtime_high_r <= now_r.rtime[RTIME_W-1:32] + 32'(offset_r[CF_W]);
+    tod_sum_r    <= {1'b0, now_r.tod.ns, now_r.tod.subns} + (TOD_W + 1)'(offset_r);
+    sec_r        <= now_r.tod.sec;
+    sec_next_r   <= now_r.tod.sec + SEC_W'(1);
+    epoch_r      <= now_r.epoch;
+  end
+
+  // carry and wrap
+  assign tod_wrapped = tod_sum_r[TOD_W-1:0] - TOD_WRAP;
+
+  always_ff @(posedge i_clk) begin
+    egress_ts_r.rtime <= {rtime_high_r + 32'(rtime_low_r[32]), rtime_low_r[31:0]};
+    egress_ts_r.epoch <= epoch_r;
+    if (tod_sum_r >= (TOD_W + 1)'(TOD_WRAP)) begin
+      egress_ts_r.tod.sec   <= sec_next_r;
+      egress_ts_r.tod.ns    <= tod_wrapped[TOD_W-1:SUBNS_W];
+      egress_ts_r.tod.subns <= tod_wrapped[SUBNS_W-1:0];
+    end else begin
+      egress_ts_r.tod.sec   <= sec_r;
+      egress_ts_r.tod.ns    <= tod_sum_r[TOD_W-1:SUBNS_W];
+      egress_ts_r.tod.subns <= tod_sum_r[SUBNS_W-1:0];
+    end
+  end
+
+  assign o_egress_ts       = egress_ts_r;
+  assign o_egress_ts_valid = egress_ts_valid_r;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_tuser_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_word_valid && !(i_word_ready && o_word.eof) |=> $stable(
+      o_tuser
+  ));
+  a_cut_end_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cut_end |=> !o_cut_end);
+  a_bad_only_on_eof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_word_valid && o_word.bad |-> o_word.eof);
+  a_tod_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_egress_ts_valid |-> o_egress_ts.tod.ns < NS_W'(NS_PER_SEC));
+  a_start_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> !i_start);
+`endif
+
+endmodule
