@@ -24,14 +24,16 @@ lint-verilator:
 	@set -e; for build in $(SHIPPED); do \
 	  top=$${build%%:*}; list=$${build#*:}; \
 	  echo "verilator -Wall $$top"; \
-	  verilator --lint-only -Wall --top-module $$top rtl/lint_waivers.vlt -f $$list; \
+	  verilator --lint-only -Wall --top-module $$top rtl/lint_waivers.vlt -f $(MACROS_F) -f $$list; \
 	done
 
 lint-slang:
-	@set -e; for build in $(SHIPPED); do \
+	@mkdir -p $(BUILD); set -e; for build in $(SHIPPED); do \
 	  top=$${build%%:*}; list=$${build#*:}; \
 	  echo "slang $$top"; \
-	  slang --top $$top -f $$list --error-limit=20 -Wextra -Wno-unused-but-set-variable; \
+	  slang --top $$top -f $(MACROS_F) -f $$list > $(BUILD)/slang-$$top.log 2>&1 \
+	    || { cat $(BUILD)/slang-$$top.log; exit 1; }; \
+	  if grep -q "warning:" $(BUILD)/slang-$$top.log; then cat $(BUILD)/slang-$$top.log; exit 1; fi; \
 	done
 
 # ---------------------------------------------------------------------------

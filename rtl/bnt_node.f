@@ -1,0 +1,35 @@
+rtl/common/bnt_pkg.sv
+rtl/common/bnt_cfg_pkg.sv
+rtl/bqm/bnt_bqm_pkg.sv
+rtl/fwd/bnt_fwd_pkg.sv
+rtl/common/bnt_sync_bit.sv
+rtl/common/bnt_sync_pulse.sv
+rtl/common/bnt_sync_bus.sv
+rtl/common/bnt_cdc_fifo.sv
+rtl/common/bnt_ram_sp.sv
+rtl/time/bnt_time_base.sv
+rtl/time/bnt_pulse_gen.sv
+rtl/regs/bnt_stats.sv
+rtl/regs/bnt_regs.sv
+rtl/rx/bnt_rx_gmii.sv
+rtl/rx/bnt_rx_mac.sv
+rtl/rx/bnt_axis_rx.sv
+rtl/rx/bnt_rx_parser.sv
+rtl/bqm/bnt_buf_ram.sv
+rtl/bqm/bnt_cell_alloc.sv
+rtl/bqm/bnt_egress_queue.sv
+rtl/bqm/bnt_bqm.sv
+rtl/dup/bnt_dup_pkg.sv
+rtl/dup/bnt_hash_way.sv
+rtl/dup/bnt_dup.sv
+rtl/fwd/bnt_addr_filter.sv
+rtl/fwd/bnt_proxy_table.sv
+rtl/fwd/bnt_fwd_port.sv
+rtl/fwd/bnt_fwd_commit.sv
+rtl/fwd/bnt_fwd.sv
+rtl/tx/bnt_tx_edit.sv
+rtl/tx/bnt_tx_path.sv
+rtl/tx/bnt_tx_gmii.sv
+rtl/tx/bnt_tx_mac.sv
+rtl/tx/bnt_axis_tx.sv
+rtl/bnt_node.sv

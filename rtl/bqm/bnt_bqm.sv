@@ -1,0 +1,413 @@
+// Buffer and queue manager: shared frame buffer, admission, reservations and egress queues.
+module bnt_bqm
+  import bnt_pkg::*;
+  import bnt_bqm_pkg::*;
+(
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the limits and ring speeds are used here
+    input  bnt_cfg_pkg::cfg_t                   i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // writers
+    input  rx_word_t          [NUM_INGRESS-1:0] i_wr_word,
+    input  logic              [NUM_INGRESS-1:0] i_wr_valid,
+    output logic              [NUM_INGRESS-1:0] o_wr_ready,
+    output logic              [NUM_INGRESS-1:0] o_wr_start,
+    output logic              [NUM_INGRESS-1:0] o_wr_admit,
+    output handle_t           [NUM_INGRESS-1:0] o_wr_handle,
+    // enqueue
+    input  logic                                i_rsv_valid,
+    input  enq_req_t                            i_rsv_req,
+    output logic                                o_rsv_done,
+    output logic                                o_rsv_ok,
+    input  logic                                i_enq_commit,
+    input  logic                                i_enq_cancel,
+    input  logic                                i_release_valid,
+    input  handle_t                             i_release_handle,
+    output logic              [ NUM_EGRESS-1:0] o_egress_idle,
+    // readers
+    output tx_word_t          [ NUM_EGRESS-1:0] o_rd_word,
+    output logic              [ NUM_EGRESS-1:0] o_rd_valid,
+    input  logic              [ NUM_EGRESS-1:0] i_rd_ready,
+    output tx_desc_t          [ NUM_EGRESS-1:0] o_rd_desc,
+    input  logic              [ NUM_EGRESS-1:0] i_egress_flush,
+    output logic              [ NUM_EGRESS-1:0] o_tail_drop,
+    output logic              [NUM_INGRESS-1:0] o_adm_drop
+);
+
+  localparam int LIMIT_W = QLIM_W + 1;
+  localparam int DROP_W = 3;
+
+  // ---------------------------------------------------------------------------
+  // DECLARATIONS
+  // ---------------------------------------------------------------------------
+  slot_e slot;
+
+  // buffer
+  logic [NUM_INGRESS-1:0] buf_we;
+  logic [NUM_INGRESS-1:0][BUF_ADDR_W-1:0] buf_waddr;
+  logic [NUM_INGRESS-1:0][WORD_W-1:0] buf_wdata;
+  logic [NUM_EGRESS-1:0] buf_rd;
+  logic [NUM_EGRESS-1:0][BUF_ADDR_W-1:0] buf_raddr;
+  logic [WORD_W-1:0] buf_rdata;
+
+  // writer state and lookups
+  logic [NUM_INGRESS-1:0] live_open;
+  handle_t [NUM_INGRESS-1:0] live_head;
+  logic [NUM_INGRESS-1:0][WCOUNT_W-1:0] live_words;
+  logic [NUM_EGRESS-1:0] link_rd;
+  handle_t [NUM_EGRESS-1:0] link_addr;
+  handle_t link_data;
+  logic [NUM_EGRESS-1:0] info_rd;
+  handle_t [NUM_EGRESS-1:0] info_addr;
+  logic [LEN_W-1:0] info_len;
+  logic info_bad;
+  logic [NUM_EGRESS-1:0] ref_dec;
+  handle_t [NUM_EGRESS-1:0] ref_dec_handle;
+
+  // egress queues
+  logic [NUM_EGRESS-1:0] app_valid;
+  logic [NUM_EGRESS-1:0] app_block;
+  logic [NUM_EGRESS-1:0] deq;
+  logic [NUM_EGRESS-1:0][QUEUE_W-1:0] deq_queue;
+  logic [NUM_EGRESS-1:0] cells_ret;
+  logic [NUM_EGRESS-1:0][NCELL_W-1:0] cells_ret_count;
+  logic [NUM_EGRESS-1:0] flush_drop;
+  logic [NUM_EGRESS-1:0] busy;
+
+  // reservations
+  rsv_entry_t [RSV_DEPTH-1:0] rsv_mem_r;
+  logic [RSV_PTR_W:0] rsv_wptr_r;  // next free entry
+  logic [RSV_PTR_W:0] rsv_cptr_r;  // oldest open reservation
+  logic [RSV_PTR_W:0] rsv_rptr_r;  // oldest entry not yet applied
+  logic rsv_done_r;
+  logic rsv_ok_r;
+  logic [NUM_EGRESS-1:0][NUM_QUEUES-1:0][QLIM_W-1:0] qframes_r;
+  logic [NUM_EGRESS-1:0][QLIM_W-1:0] pcells_r;
+  logic [NUM_EGRESS-1:0][QLIM_W-1:0] pframes_r;
+  logic [NUM_EGRESS-1:0][DROP_W-1:0] drop_pend_r;
+  port_e rsv_drop_port_r;
+
+  logic [QUEUE_W-1:0] rsv_queue;
+  logic [NCELL_W-1:0] rsv_cells;
+  logic rsv_room;
+  logic rsv_full;
+  logic rsv_accept;
+  rsv_entry_t open_entry;
+  logic [QUEUE_W-1:0] open_queue;
+  logic [NCELL_W-1:0] open_cells;
+  logic commit_drop;
+  logic give_back;
+  rsv_entry_t apply_entry;
+  logic apply_pending;
+  logic apply_fire;
+  logic apply_skip;
+  logic [NUM_EGRESS-1:0][DROP_W-1:0] drop_events;
+
+  // ---------------------------------------------------------------------------
+  // UNITS
+  // ---------------------------------------------------------------------------
+  bnt_buf_ram u_buf_ram (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .o_slot   (slot),
+      .i_wr_en  (buf_we),
+      .i_wr_addr(buf_waddr),
+      .i_wr_data(buf_wdata),
+      .i_rd_en  (buf_rd),
+      .i_rd_addr(buf_raddr),
+      .o_rd_data(buf_rdata)
+  );
+
+  bnt_cell_alloc u_cell_alloc (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_slot          (slot),
+      .i_wr_word       (i_wr_word),
+      .i_wr_valid      (i_wr_valid),
+      .o_wr_ready      (o_wr_ready),
+      .o_wr_start      (o_wr_start),
+      .o_wr_admit      (o_wr_admit),
+      .o_wr_handle     (o_wr_handle),
+      .o_adm_drop      (o_adm_drop),
+      .o_buf_we        (buf_we),
+      .o_buf_addr      (buf_waddr),
+      .o_buf_data      (buf_wdata),
+      .o_live_open     (live_open),
+      .o_live_head     (live_head),
+      .o_live_words    (live_words),
+      .i_link_rd       (link_rd),
+      .i_link_addr     (link_addr),
+      .o_link_data     (link_data),
+      .i_info_rd       (info_rd),
+      .i_info_addr     (info_addr),
+      .o_info_len      (info_len),
+      .o_info_bad      (info_bad),
+      .i_ref_inc       (i_enq_commit && !commit_drop),
+      .i_ref_inc_handle(open_entry.req.desc.handle),
+      .i_release_valid (i_release_valid),
+      .i_release_handle(i_release_handle),
+      .i_ref_dec       (ref_dec),
+      .i_ref_dec_handle(ref_dec_handle)
+  );
+
+  for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_egress
+    bnt_egress_queue #(
+        .PORT(p)
+    ) u_egress_queue (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_slot           (slot),
+        .i_speed_a        (i_cfg.speed_a),
+        .i_speed_b        (i_cfg.speed_b),
+        .i_app_valid      (app_valid[p]),
+        .i_app_queue      ({apply_entry.req.prio, apply_entry.req.transit}),
+        .i_app_desc       (apply_entry.req.desc),
+        .o_app_block      (app_block[p]),
+        .i_flush          (i_egress_flush[p]),
+        .i_live_open      (live_open),
+        .i_live_head      (live_head),
+        .i_live_words     (live_words),
+        .o_buf_rd         (buf_rd[p]),
+        .o_buf_addr       (buf_raddr[p]),
+        .i_buf_data       (buf_rdata),
+        .o_link_rd        (link_rd[p]),
+        .o_link_addr      (link_addr[p]),
+        .i_link_data      (link_data),
+        .o_info_rd        (info_rd[p]),
+        .o_info_addr      (info_addr[p]),
+        .i_info_len       (info_len),
+        .i_info_bad       (info_bad),
+        .o_ref_dec        (ref_dec[p]),
+        .o_ref_dec_handle (ref_dec_handle[p]),
+        .o_deq            (deq[p]),
+        .o_deq_queue      (deq_queue[p]),
+        .o_cells_ret      (cells_ret[p]),
+        .o_cells_ret_count(cells_ret_count[p]),
+        .o_flush_drop     (flush_drop[p]),
+        .o_busy           (busy[p]),
+        .o_rd_word        (o_rd_word[p]),
+        .o_rd_valid       (o_rd_valid[p]),
+        .i_rd_ready       (i_rd_ready[p]),
+        .o_rd_desc        (o_rd_desc[p])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // RESERVATION
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    rsv_queue = {i_rsv_req.prio, i_rsv_req.transit};
+    rsv_cells = i_rsv_req.desc.cut ? '0 : cells_of_len(i_rsv_req.desc.len);
+    rsv_full  = (rsv_wptr_r - rsv_rptr_r) == (RSV_PTR_W + 1)'(RSV_DEPTH);
+    rsv_room  = 1'b0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      if (i_rsv_req.port == port_e'(p)) begin
+        rsv_room = !i_egress_flush[p] && (qframes_r[p][rsv_queue] < i_cfg.queue_frame_limit)
+            && ((LIMIT_W'(pcells_r[p]) + LIMIT_W'(rsv_cells)) <= LIMIT_W'(i_cfg.port_cell_limit));
+      end
+    end
+    rsv_accept  = i_rsv_valid && rsv_room && !rsv_full;
+
+    open_entry  = rsv_mem_r[rsv_cptr_r[RSV_PTR_W-1:0]];
+    open_queue  = {open_entry.req.prio, open_entry.req.transit};
+    open_cells  = open_entry.req.desc.cut ? '0 : cells_of_len(open_entry.req.desc.len);
+    commit_drop = 1'b0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      if (open_entry.req.port == port_e'(p)) begin
+        commit_drop = i_enq_commit && i_egress_flush[p];
+      end
+    end
+    give_back = i_enq_cancel || commit_drop;
+
+    apply_entry = rsv_mem_r[rsv_rptr_r[RSV_PTR_W-1:0]];
+    apply_pending = rsv_rptr_r != rsv_cptr_r;
+    apply_skip = apply_pending && (apply_entry.state == ENTRY_CANCELLED);
+    apply_fire = 1'b0;
+    app_valid = '0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      if (apply_pending && (apply_entry.state == ENTRY_COMMITTED)
+          && (apply_entry.req.port == port_e'(p)) && !app_block[p]) begin
+        apply_fire   = 1'b1;
+        app_valid[p] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsv_wptr_r <= '0;
+      rsv_cptr_r <= '0;
+      rsv_rptr_r <= '0;
+      rsv_done_r <= 1'b0;
+      rsv_ok_r   <= 1'b0;
+    end else begin
+      rsv_done_r <= i_rsv_valid;
+      rsv_ok_r   <= rsv_accept;
+      if (rsv_accept) begin
+        rsv_wptr_r <= rsv_wptr_r + 1'b1;
+      end
+      if (i_enq_commit || i_enq_cancel) begin
+        rsv_cptr_r <= rsv_cptr_r + 1'b1;
+      end
+      if (apply_fire || apply_skip) begin
+        rsv_rptr_r <= rsv_rptr_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsv_accept) begin
+      rsv_mem_r[rsv_wptr_r[RSV_PTR_W-1:0]].state <= ENTRY_RESERVED;
+      rsv_mem_r[rsv_wptr_r[RSV_PTR_W-1:0]].req   <= i_rsv_req;
+    end
+    if (i_enq_commit || i_enq_cancel) begin
+      rsv_mem_r[rsv_cptr_r[RSV_PTR_W-1:0]].state <= give_back ? ENTRY_CANCELLED : ENTRY_COMMITTED;
+    end
+  end
+
+  assign o_rsv_done = rsv_done_r;
+  assign o_rsv_ok   = rsv_ok_r;
+
+  // ---------------------------------------------------------------------------
+  // LIMIT COUNTERS
+  // ---------------------------------------------------------------------------
+  // Queue frames are held from reservation to dequeue, port cells from
+  // reservation to the end of the read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qframes_r <= '0;
+      pcells_r  <= '0;
+      pframes_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_EGRESS; p++) begin
+        logic [QLIM_W-1:0] cells;
+        logic [QLIM_W-1:0] frames;
+        cells  = pcells_r[p];
+        frames = pframes_r[p];
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          logic [QLIM_W-1:0] count;
+          count = qframes_r[p][q];
+          if (rsv_accept && (i_rsv_req.port == port_e'(p)) && (rsv_queue == QUEUE_W'(q))) begin
+            count = count + 1'b1;
+          end
+          if (give_back && (open_entry.req.port == port_e'(p)) && (open_queue == QUEUE_W'(q))) begin
+            count = count - 1'b1;
+          end
+          if (deq[p] && (deq_queue[p] == QUEUE_W'(q))) begin
+            count = count - 1'b1;
+          end
+          qframes_r[p][q] <= count;
+        end
+        if (rsv_accept && (i_rsv_req.port == port_e'(p))) begin
+          cells  = cells + QLIM_W'(rsv_cells);
+          frames = frames + 1'b1;
+        end
+        if (give_back && (open_entry.req.port == port_e'(p))) begin
+          cells  = cells - QLIM_W'(open_cells);
+          frames = frames - 1'b1;
+        end
+        if (cells_ret[p]) begin
+          cells = cells - QLIM_W'(cells_ret_count[p]);
+        end
+        if (deq[p]) begin
+          frames = frames - 1'b1;
+        end
+        pcells_r[p]  <= cells;
+        pframes_r[p] <= frames;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      o_egress_idle[p] = (pframes_r[p] == '0) && !busy[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TAIL DROPS
+  // ---------------------------------------------------------------------------
+  // Drops of one port can meet in a cycle, so they are counted out one strobe at a time.
+  always_comb begin
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      drop_events[p] = DROP_W'(flush_drop[p])
+          + DROP_W'(rsv_done_r && !rsv_ok_r && (rsv_drop_port_r == port_e'(p)))
+          + DROP_W'(commit_drop && (open_entry.req.port == port_e'(p)));
+      o_tail_drop[p] = drop_pend_r[p] != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_pend_r     <= '0;
+      rsv_drop_port_r <= PORT_A;
+    end else begin
+      rsv_drop_port_r <= i_rsv_req.port;
+      for (int p = 0; p < NUM_EGRESS; p++) begin
+        drop_pend_r[p] <= drop_pend_r[p] + drop_events[p] - DROP_W'(o_tail_drop[p]);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  logic [RSV_PTR_W:0] open_count;
+  assign open_count = rsv_wptr_r - rsv_cptr_r;
+
+  a_rsv_open_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    open_count <= (RSV_PTR_W + 1)'(RSV_MAX_OPEN))
+  else $error("more than %0d open reservations", RSV_MAX_OPEN);
+
+  a_commit_has_rsv :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_enq_commit || i_enq_cancel |-> open_count != '0)
+  else $error("commit or cancel without an open reservation");
+
+  a_commit_open_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_enq_commit || i_enq_cancel |-> open_entry.state == ENTRY_RESERVED)
+  else $error("commit or cancel of an entry that is not open");
+
+  a_commit_xor_cancel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_enq_commit && i_enq_cancel))
+  else $error("commit and cancel in one cycle");
+
+  a_rsv_egress_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rsv_valid |-> i_rsv_req.port != PORT_LOCAL)
+  else $error("reservation for a port that is not an egress");
+
+  a_rsv_not_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsv_valid |-> !rsv_full)
+  else $error("reservation FIFO full");
+
+  a_rsv_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rsv_valid && !i_rsv_req.desc.cut |-> i_rsv_req.desc.len <= LEN_W'(MAX_FRAME_BYTES))
+  else $error("store-and-forward copy longer than the buffer frame");
+
+  a_rsv_done_timing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsv_valid |=> o_rsv_done)
+  else $error("reservation answer late");
+
+  for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_count_check
+    a_port_cells_floor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cells_ret[p] |-> pcells_r[p] >= QLIM_W'(cells_ret_count[p]))
+    else $error("port %0d cell count underflow", p);
+
+    a_port_frames_floor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) deq[p] |-> pframes_r[p] != '0)
+    else $error("port %0d frame count underflow", p);
+
+    a_drop_pend :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_pend_r[p] != {DROP_W{1'b1}})
+    else $error("port %0d tail drop backlog", p);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,93 @@
+// Local types and widths of the buffer and queue manager.
+package bnt_bqm_pkg;
+
+  import bnt_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // TDM FRAME
+  // ---------------------------------------------------------------------------
+  localparam int SLOT_W = 3;
+
+  typedef enum logic [SLOT_W-1:0] {
+    SLOT_WR_A     = 3'd0,
+    SLOT_WR_B     = 3'd1,
+    SLOT_WR_C     = 3'd2,
+    SLOT_WR_LOCAL = 3'd3,
+    SLOT_RD_A     = 3'd4,
+    SLOT_RD_B     = 3'd5,
+    SLOT_RD_C     = 3'd6,
+    SLOT_LINK     = 3'd7
+  } slot_e;
+
+  localparam int READ_SLOT_BASE = 4;
+
+  // ---------------------------------------------------------------------------
+  // FRAMES AND CELLS
+  // ---------------------------------------------------------------------------
+  localparam int CELL_IDX_W = 4;  // word within a cell
+  localparam int FRAME_WORDS = FRAME_RSV_CELLS * CELL_WORDS;
+  localparam int WCOUNT_W = 9;  // 0 to FRAME_WORDS
+  localparam int NCELL_W = 5;  // 0 to FRAME_RSV_CELLS
+  localparam int FREE_W = 10;  // 0 to NUM_CELLS
+  localparam int REF_W = 3;  // writer plus one copy per egress port
+
+  // Frame record written at the eof word, read by readers and by the free process.
+  typedef struct packed {
+    logic [LEN_W-1:0]   len;
+    logic               bad;
+    handle_t            tail;
+    logic [NCELL_W-1:0] ncells;
+  } frame_info_t;
+
+  // ---------------------------------------------------------------------------
+  // QUEUES
+  // ---------------------------------------------------------------------------
+  localparam int NUM_QUEUES = 2 * NUM_PRIO;  // per egress port, index {prio, transit}
+  localparam int QUEUE_W = PRIO_W + 1;
+  localparam int RSV_DEPTH = 8;
+  localparam int RSV_PTR_W = 3;
+  localparam int RSV_MAX_OPEN = 4;
+  localparam int STALL_W = 14;
+  localparam int OUT_DEPTH = 4;
+  localparam int OUT_PTR_W = 2;
+
+  typedef enum logic [1:0] {
+    ENTRY_RESERVED  = 2'd0,
+    ENTRY_COMMITTED = 2'd1,
+    ENTRY_CANCELLED = 2'd2
+  } entry_state_e;
+
+  typedef struct packed {
+    entry_state_e state;
+    enq_req_t     req;
+  } rsv_entry_t;
+
+  typedef enum logic [1:0] {
+    FREE_IDLE,
+    FREE_INFO,
+    FREE_CAPTURE,
+    FREE_SPLICE
+  } free_state_e;
+
+  typedef enum logic {
+    RD_IDLE,
+    RD_RUN
+  } rd_state_e;
+
+  // Cells charged to the port limit by a store-and-forward copy.
+  function automatic logic [NCELL_W-1:0] cells_of_len(input logic [LEN_W-1:0] len);
+    logic [LEN_W:0] rounded;
+    rounded = {1'b0, len} + (LEN_W + 1)'(CELL_BYTES - 1);
+    return NCELL_W'(rounded >> $clog2(CELL_BYTES));
+  endfunction
+
+  // Writer stall time, about four word times of the ingress speed.
+  function automatic logic [STALL_W-1:0] stall_cycles(input speed_e speed);
+    case (speed)
+      SPEED_100: return STALL_W'(1_000);
+      SPEED_10:  return STALL_W'(10_000);
+      default:   return STALL_W'(100);
+    endcase
+  endfunction
+
+endpackage

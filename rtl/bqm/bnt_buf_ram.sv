@@ -1,0 +1,93 @@
+// Frame buffer of 8,192 x 64 with its fixed 8-slot access frame.
+module bnt_buf_ram
+  import bnt_pkg::*;
+  import bnt_bqm_pkg::*;
+(
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    output slot_e                                   o_slot,
+    input  logic  [NUM_INGRESS-1:0]                 i_wr_en,
+    input  logic  [NUM_INGRESS-1:0][BUF_ADDR_W-1:0] i_wr_addr,
+    input  logic  [NUM_INGRESS-1:0][    WORD_W-1:0] i_wr_data,
+    input  logic  [ NUM_EGRESS-1:0]                 i_rd_en,
+    input  logic  [ NUM_EGRESS-1:0][BUF_ADDR_W-1:0] i_rd_addr,
+    output logic  [     WORD_W-1:0]                 o_rd_data
+);
+
+  slot_e                  slot_r;
+  logic                   ram_en;
+  logic                   ram_we;
+  logic  [BUF_ADDR_W-1:0] ram_addr;
+  logic  [    WORD_W-1:0] ram_wdata;
+
+  // SLOT COUNTER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r <= SLOT_WR_A;
+    end else begin
+      slot_r <= slot_e'(slot_r + 1'b1);
+    end
+  end
+
+  assign o_slot = slot_r;
+
+  // PORT MUX
+  always_comb begin
+    ram_en    = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = '0;
+    ram_wdata = '0;
+    case (slot_r)
+      SLOT_WR_A, SLOT_WR_B, SLOT_WR_C, SLOT_WR_LOCAL: begin
+        ram_en    = i_wr_en[slot_r[1:0]];
+        ram_we    = 1'b1;
+        ram_addr  = i_wr_addr[slot_r[1:0]];
+        ram_wdata = i_wr_data[slot_r[1:0]];
+      end
+      SLOT_RD_A, SLOT_RD_B, SLOT_RD_C: begin
+        for (int p = 0; p < NUM_EGRESS; p++) begin
+          if (slot_r == slot_e'(READ_SLOT_BASE + p)) begin
+            ram_en   = i_rd_en[p];
+            ram_addr = i_rd_addr[p];
+          end
+        end
+      end
+      default: begin
+        ram_en = 1'b0;
+      end
+    endcase
+  end
+
+  bnt_ram_sp #(
+      .DEPTH(BUF_WORDS),
+      .WIDTH(WORD_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .o_rdata(o_rd_data)
+  );
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  for (genvar w = 0; w < NUM_INGRESS; w++) begin : g_wr_check
+    a_wr_own_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en[w] |-> slot_r == slot_e'(w))
+    else $error("buffer write outside the writer slot");
+  end
+
+  for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_rd_check
+    a_rd_own_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_en[p] |-> slot_r == slot_e'(READ_SLOT_BASE + p))
+    else $error("buffer read outside the reader slot");
+  end
+
+  a_one_client :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_wr_en, i_rd_en}))
+  else $error("two buffer clients in one slot");
+`endif
+
+endmodule

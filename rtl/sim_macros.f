@@ -1,0 +1,5 @@
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram_256x128.sv
+rtl/macros/fakeram_256x64.sv
+rtl/macros/fakeram_512x8.sv
