@@ -1,0 +1,1 @@
+dv/bqm/tb_bqm.sv

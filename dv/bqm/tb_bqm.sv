@@ -1,0 +1,1127 @@
+module tb_bqm;
+
+  import bnt_pkg::*;
+  import bnt_cfg_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int DRAIN_CYCLES = 200_000;
+  localparam int PRIO_SLACK = 48;  // dequeue to first valid word, with margin
+  localparam int FLUSH_SLACK = 64;
+  localparam int FLUSH_END_CYCLES = 200;  // FIFO drain under random ready, then the end word
+  localparam int STALL_PAUSE = 400;
+  localparam int HEADER_WORD = 1;
+
+  // ---------------------------------------------------------------------------
+  // MODEL RECORDS
+  // ---------------------------------------------------------------------------
+  class frame_c;
+    int           id;
+    int           in_port;
+    int           len;
+    byte unsigned data                                        [];
+    bit           bad;
+    bit           stall;
+    bit           empty_tail;  // extra eof word with no bytes
+    bit           admitted;
+    handle_t      handle;
+    rx_status_t   status;
+  endclass
+
+  class copy_c;
+    frame_c   frame;
+    int       port;
+    int       queue;
+    bit       transit;
+    int       prio;
+    tx_desc_t desc;
+    bit       ok;
+    bit       answered;
+    bit       cancel;
+    longint   commit_time;
+    int       cell_limit;  // limits and queue fill when the reservation was asked
+    int       queue_limit;
+    int       queue_count;
+    bit       queue_checked;
+  endclass
+
+  typedef enum int {
+    ACT_RSV,
+    ACT_RELEASE
+  } act_e;
+
+  class action_c;
+    act_e   kind;
+    copy_c  copy;
+    frame_c frame;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                       clk;
+  logic                       rst_n;
+  cfg_t                       cfg;
+  rx_word_t [NUM_INGRESS-1:0] wr_word;
+  logic     [NUM_INGRESS-1:0] wr_valid;
+  logic     [NUM_INGRESS-1:0] wr_ready;
+  logic     [NUM_INGRESS-1:0] wr_start;
+  logic     [NUM_INGRESS-1:0] wr_admit;
+  handle_t  [NUM_INGRESS-1:0] wr_handle;
+  logic                       rsv_valid;
+  enq_req_t                   rsv_req;
+  logic                       rsv_done;
+  logic                       rsv_ok;
+  logic                       enq_commit;
+  logic                       enq_cancel;
+  logic                       release_valid;
+  handle_t                    release_handle;
+  logic     [ NUM_EGRESS-1:0] egress_idle;
+  tx_word_t [ NUM_EGRESS-1:0] rd_word;
+  logic     [ NUM_EGRESS-1:0] rd_valid;
+  logic     [ NUM_EGRESS-1:0] rd_ready;
+  tx_desc_t [ NUM_EGRESS-1:0] rd_desc;
+  logic     [ NUM_EGRESS-1:0] egress_flush;
+  logic     [ NUM_EGRESS-1:0] tail_drop;
+  logic     [NUM_INGRESS-1:0] adm_drop;
+
+  // One driver variable per writer, because NBAs from several processes to bits of one
+  // packed vector can overwrite each other in some simulators.
+  rx_word_t                   drv_word       [NUM_INGRESS];
+  logic                       drv_valid      [NUM_INGRESS];
+
+  for (genvar w = 0; w < NUM_INGRESS; w++) begin : g_drive
+    assign wr_word[w]  = drv_word[w];
+    assign wr_valid[w] = drv_valid[w];
+  end
+
+  bnt_bqm u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_wr_word       (wr_word),
+      .i_wr_valid      (wr_valid),
+      .o_wr_ready      (wr_ready),
+      .o_wr_start      (wr_start),
+      .o_wr_admit      (wr_admit),
+      .o_wr_handle     (wr_handle),
+      .i_rsv_valid     (rsv_valid),
+      .i_rsv_req       (rsv_req),
+      .o_rsv_done      (rsv_done),
+      .o_rsv_ok        (rsv_ok),
+      .i_enq_commit    (enq_commit),
+      .i_enq_cancel    (enq_cancel),
+      .i_release_valid (release_valid),
+      .i_release_handle(release_handle),
+      .o_egress_idle   (egress_idle),
+      .o_rd_word       (rd_word),
+      .o_rd_valid      (rd_valid),
+      .i_rd_ready      (rd_ready),
+      .o_rd_desc       (rd_desc),
+      .i_egress_flush  (egress_flush),
+      .o_tail_drop     (tail_drop),
+      .o_adm_drop      (adm_drop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  longint cycle;
+  int errors;
+  int frame_ids;
+
+  // knobs of the running phase
+  bit stop;
+  bit abort;
+  int running;
+  int ready_pct[NUM_EGRESS];
+  int bad_pct;
+  int stall_pct;
+  int copy_pct;
+  int cut_pct;
+  int cancel_pct;
+  bit flush_on;
+  bit local_on;  // interlink and generator writers send frames
+  int commit_delay;  // most cycles from a reservation answer to its commit
+  int ring_gap_min;  // cycles between ring words
+  int ring_gap_span;
+  int stall_pause;
+  int len_max;
+  int prio_max;
+
+  // forwarding side
+  action_c act_q[$];
+  copy_c rsv_issued[$];
+  copy_c open_rsv[$];
+
+  // egress model
+  copy_c model_q[NUM_EGRESS][2*NUM_PRIO][$];
+  copy_c cur_copy[NUM_EGRESS];
+  byte unsigned rx_bytes[NUM_EGRESS][$];
+  longint sof_valid_time[NUM_EGRESS];
+  bit sof_seen[NUM_EGRESS];
+  longint flush_time[NUM_EGRESS];  // last cycle with the flush high
+  longint flush_rise[NUM_EGRESS];
+
+  // tallies
+  int refusals[NUM_EGRESS];
+  int commit_drops[NUM_EGRESS];
+  int flushed[NUM_EGRESS];
+  int tail_drops[NUM_EGRESS];
+  int delivered[NUM_EGRESS];
+  int delivered_bad[NUM_EGRESS];
+  int adm_drops[NUM_INGRESS];
+  int adm_seen[NUM_INGRESS];
+  int open_words[NUM_INGRESS];  // words of the admitted frame in progress, or -1
+  int commits;
+  int cancels;
+  int cut_copies;
+  int stall_cuts;
+  int total_delivered;
+  int total_adm_drops;
+  int total_tail_drops;
+  int total_commit_drops;
+
+  // ---------------------------------------------------------------------------
+  // CLOCK, WATCHDOG, READY
+  // ---------------------------------------------------------------------------
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: run hung at cycle %0d", cycle);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      rd_ready[p] <= ($urandom_range(99) < ready_pct[p]);
+    end
+  end
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // MONITOR
+  // ---------------------------------------------------------------------------
+  // Everything the DUT reports is sampled here, at the clock edge, so the model
+  // sees commits, drops and words in the same order as the DUT.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // reservations and commits
+      if (rsv_done) begin
+        copy_c c;
+        if (rsv_issued.size() == 0) begin
+          fail("reservation answer without a request");
+        end else begin
+          c = rsv_issued.pop_front();
+          c.ok = rsv_ok;
+          c.answered = 1'b1;
+          if (rsv_ok && !c.desc.cut && ((c.frame.len + CELL_BYTES - 1) / CELL_BYTES > c.cell_limit))
+              begin
+            fail($sformatf(
+                 "port %0d took a copy of %0d bytes over a limit of %0d cells",
+                 c.port,
+                 c.frame.len,
+                 c.cell_limit
+                 ));
+          end
+          if (rsv_ok && c.queue_checked && (c.queue_count > c.queue_limit)) begin
+            fail($sformatf(
+                 "port %0d queue %0d took a copy with %0d of %0d frames held",
+                 c.port,
+                 c.queue,
+                 c.queue_count,
+                 c.queue_limit
+                 ));
+          end
+          if (rsv_ok) begin
+            open_rsv.push_back(c);
+          end else begin
+            refusals[c.port]++;
+          end
+        end
+      end
+      if (enq_commit) begin
+        copy_c c;
+        c = open_rsv.pop_front();
+        if (egress_flush[c.port]) begin
+          commit_drops[c.port]++;
+        end else begin
+          c.commit_time = cycle;
+          model_q[c.port][c.queue].push_back(c);
+          commits++;
+        end
+      end
+      if (enq_cancel) begin
+        void'(open_rsv.pop_front());
+        cancels++;
+      end
+
+      // Limits seen by a new request. The model holds a dequeued copy until its first
+      // word, so it may count one frame more than the DUT, never less.
+      if (rsv_valid) begin
+        copy_c c;
+        c = rsv_issued[0];
+        c.cell_limit = int'(cfg.port_cell_limit);
+        c.queue_limit = int'(cfg.queue_frame_limit);
+        c.queue_count = model_q[c.port][c.queue].size();
+        foreach (open_rsv[i]) begin
+          if ((open_rsv[i].port == c.port) && (open_rsv[i].queue == c.queue)) begin
+            c.queue_count++;
+          end
+        end
+        c.queue_checked = cycle - flush_time[c.port] > FLUSH_SLACK;
+      end
+
+      for (int p = 0; p < NUM_EGRESS; p++) begin
+        if (tail_drop[p]) begin
+          tail_drops[p]++;
+        end
+        if (egress_flush[p]) begin
+          if (flush_time[p] != cycle - 1) begin
+            flush_rise[p] = cycle;
+          end
+          flush_time[p] = cycle;
+          // a copy in progress must end at once, bad
+          if ((cur_copy[p] != null) && (cycle - flush_rise[p] > FLUSH_END_CYCLES)) begin
+            fail($sformatf(
+                 "port %0d copy still running %0d cycles into a flush", p, cycle - flush_rise[p]));
+            cur_copy[p] = null;
+          end
+        end
+        if (rd_valid[p] && rd_word[p].sof && !sof_seen[p]) begin
+          sof_seen[p] = 1'b1;
+          sof_valid_time[p] = cycle;
+        end
+        if (rd_valid[p] && rd_ready[p]) begin
+          check_word(p);
+        end
+      end
+      for (int w = 0; w < NUM_INGRESS; w++) begin
+        if (adm_drop[w]) begin
+          adm_drops[w]++;
+        end
+      end
+    end
+  end
+
+  // Find the copy at the head of its queue and check order and priority.
+  function automatic void start_copy(int p);
+    int found_q;
+    found_q = -1;
+    for (int q = 0; q < 2 * NUM_PRIO; q++) begin
+      for (int i = 0; i < model_q[p][q].size(); i++) begin
+        if (model_q[p][q][i].desc.handle == rd_desc[p].handle) begin
+          if (i != 0) begin
+            fail($sformatf("port %0d queue %0d copy out of order (position %0d)", p, q, i));
+          end
+          found_q = q;
+          cur_copy[p] = model_q[p][q][i];
+          model_q[p][q].delete(i);
+          break;
+        end
+      end
+      if (found_q >= 0) begin
+        break;
+      end
+    end
+    if (found_q < 0) begin
+      fail($sformatf("port %0d unexpected copy of handle %0d", p, rd_desc[p].handle));
+      cur_copy[p] = null;
+      return;
+    end
+    if (rd_desc[p] != cur_copy[p].desc) begin
+      fail($sformatf("port %0d descriptor mismatch", p));
+    end
+    for (int q = found_q + 1; q < 2 * NUM_PRIO; q++) begin
+      if ((model_q[p][q].size() != 0)
+          && (model_q[p][q][0].commit_time + PRIO_SLACK < sof_valid_time[p])) begin
+        fail($sformatf("port %0d queue %0d sent ahead of waiting queue %0d", p, found_q, q));
+      end
+    end
+  endfunction
+
+  function automatic void check_word(int p);
+    tx_word_t word;
+    word = rd_word[p];
+    if (word.sof) begin
+      if (cur_copy[p] != null) begin
+        fail($sformatf("port %0d sof inside a copy", p));
+      end
+      rx_bytes[p].delete();
+      start_copy(p);
+      sof_seen[p] = 1'b0;
+    end else if (cur_copy[p] == null) begin
+      fail($sformatf("port %0d word outside a copy", p));
+      return;
+    end
+    if (cur_copy[p] == null) begin
+      return;
+    end
+    if (word.nbytes > WORD_BYTES) begin
+      fail($sformatf("port %0d nbytes %0d", p, word.nbytes));
+    end
+    if (!word.eof && (word.nbytes != NBYTES_W'(WORD_BYTES))) begin
+      fail($sformatf("port %0d short word inside a copy", p));
+    end
+    for (int b = 0; b < int'(word.nbytes); b++) begin
+      rx_bytes[p].push_back(word.data[8*b+:8]);
+    end
+    if (word.eof) begin
+      finish_copy(p, word.bad);
+    end
+  endfunction
+
+  function automatic void finish_copy(int p, bit bad);
+    frame_c f;
+    bit     may_cut;
+    f = cur_copy[p].frame;
+    may_cut = (cur_copy[p].desc.cut && f.stall) || (cycle - flush_time[p] < FLUSH_SLACK + 64)
+        || (flush_time[p] >= cur_copy[p].commit_time);
+    if (rx_bytes[p].size() > f.len) begin
+      fail($sformatf(
+           "port %0d frame %0d copy longer than the frame (%0d > %0d)",
+           p,
+           f.id,
+           rx_bytes[p].size(),
+           f.len
+           ));
+    end
+    for (int i = 0; i < rx_bytes[p].size() && i < f.len; i++) begin
+      if (rx_bytes[p][i] != f.data[i]) begin
+        fail($sformatf(
+             "port %0d frame %0d byte %0d is %02x, expected %02x",
+             p,
+             f.id,
+             i,
+             rx_bytes[p][i],
+             f.data[i]
+             ));
+        break;
+      end
+    end
+    if (bad) begin
+      if (!f.bad && !may_cut) begin
+        fail($sformatf("port %0d frame %0d good frame sent bad", p, f.id));
+      end
+      if (f.bad && !may_cut && (rx_bytes[p].size() != f.len)) begin
+        fail($sformatf("port %0d frame %0d bad copy cut short without cause", p, f.id));
+      end
+      if (f.stall && !f.bad && cur_copy[p].desc.cut && (rx_bytes[p].size() < f.len)
+          && (flush_time[p] < cur_copy[p].commit_time)) begin
+        stall_cuts++;
+      end
+      delivered_bad[p]++;
+    end else begin
+      if (f.bad) begin
+        fail($sformatf("port %0d frame %0d bad frame sent good", p, f.id));
+      end
+      if (rx_bytes[p].size() != f.len) begin
+        fail($sformatf(
+             "port %0d frame %0d length %0d, expected %0d", p, f.id, rx_bytes[p].size(), f.len));
+      end
+    end
+    delivered[p]++;
+    total_delivered++;
+    cur_copy[p] = null;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // FORWARDING SIDE
+  // ---------------------------------------------------------------------------
+  function automatic copy_c make_copy(frame_c f, int port, bit cut, bit transit);
+    copy_c c;
+    c = new();
+    c.frame = f;
+    c.port = port;
+    c.transit = transit;
+    c.prio = $urandom_range(prio_max);
+    c.queue = 2 * c.prio + int'(transit);
+    c.desc = '0;
+    c.desc.handle = f.handle;
+    c.desc.in_port = port_e'(f.in_port);
+    c.desc.cls = frame_class_e'($urandom_range(6));
+    c.desc.cut = cut;
+    c.desc.len = cut ? '0 : LEN_W'(f.len);
+    c.desc.edit.tag_op = tag_op_e'($urandom_range(2));
+    c.desc.edit.seq = SEQ_W'($urandom);
+    c.desc.in_sec = 16'($urandom);
+    c.desc.in_ns = NS_W'($urandom);
+    return c;
+  endfunction
+
+  function automatic void post_rsv(copy_c c);
+    action_c a;
+    a = new();
+    a.kind = ACT_RSV;
+    a.copy = c;
+    act_q.push_back(a);
+    if (c.desc.cut) begin
+      cut_copies++;
+    end
+  endfunction
+
+  function automatic void post_release(frame_c f);
+    action_c a;
+    a = new();
+    a.kind = ACT_RELEASE;
+    a.frame = f;
+    act_q.push_back(a);
+  endfunction
+
+  task automatic fwd_proc();
+    running++;
+    while (!abort) begin
+      if (act_q.size() == 0) begin
+        if (stop && (running == 1)) begin
+          break;
+        end
+        @(posedge clk);
+        continue;
+      end
+      if (act_q[0].kind == ACT_RELEASE) begin
+        action_c a;
+        a = act_q.pop_front();
+        release_valid  <= 1'b1;
+        release_handle <= a.frame.handle;
+        @(posedge clk);
+        release_valid <= 1'b0;
+        @(posedge clk);
+      end else begin
+        copy_c batch[$];
+        int    size;
+        size = 1 + $urandom_range(2);
+        while ((act_q.size() != 0) && (act_q[0].kind == ACT_RSV) && (batch.size() < size)) begin
+          action_c a;
+          a = act_q.pop_front();
+          batch.push_back(a.copy);
+        end
+        // drive each strobe once per cycle: a 0 and a 1 in the same time step are
+        // not ordered alike by every simulator
+        foreach (batch[i]) begin
+          rsv_valid       <= 1'b1;
+          rsv_req.port    <= port_e'(batch[i].port);
+          rsv_req.prio    <= PRIO_W'(batch[i].prio);
+          rsv_req.transit <= batch[i].transit;
+          rsv_req.desc    <= batch[i].desc;
+          rsv_issued.push_back(batch[i]);
+          @(posedge clk);
+        end
+        rsv_valid <= 1'b0;
+        @(posedge clk);
+        @(posedge clk);
+        foreach (batch[i]) begin
+          int gap;
+          if (!batch[i].answered) begin
+            fail("reservation not answered");
+          end
+          if (batch[i].ok) begin
+            gap = $urandom_range(commit_delay);
+            if (gap != 0) begin
+              enq_cancel <= 1'b0;
+              enq_commit <= 1'b0;
+              repeat (gap) @(posedge clk);
+            end
+            if ($urandom_range(99) < cancel_pct) begin
+              enq_cancel <= 1'b1;
+              enq_commit <= 1'b0;
+            end else begin
+              enq_cancel <= 1'b0;
+              enq_commit <= 1'b1;
+            end
+            @(posedge clk);
+          end
+        end
+        enq_cancel <= 1'b0;
+        enq_commit <= 1'b0;
+      end
+    end
+    rsv_valid <= 1'b0;
+    enq_commit <= 1'b0;
+    enq_cancel <= 1'b0;
+    release_valid <= 1'b0;
+    running--;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // WRITERS
+  // ---------------------------------------------------------------------------
+  function automatic frame_c make_frame(int w);
+    frame_c f;
+    int     kind;
+    f = new();
+    f.id = frame_ids++;
+    f.in_port = w;
+    kind = $urandom_range(9);
+    if (kind < 3) begin
+      f.len = $urandom_range(127);
+    end else if (kind < 6) begin
+      f.len = 60 + $urandom_range(400);
+    end else if (kind < 9) begin
+      f.len = $urandom_range(2044);
+    end else begin
+      f.len = 2040 + $urandom_range(4);
+    end
+    if (f.len > len_max) begin
+      f.len = len_max;
+    end
+    f.data = new[f.len];
+    foreach (f.data[i]) begin
+      f.data[i] = 8'($urandom);
+    end
+    f.bad = $urandom_range(99) < bad_pct;
+    f.status = '0;
+    if (f.bad) begin
+      f.status = rx_status_t'(6'(1 << $urandom_range(5)));
+    end
+    f.stall = (w == int'(PORT_A)) && (f.len > 64) && ($urandom_range(99) < stall_pct);
+    f.empty_tail = (f.len != 0) && (f.len % 8 == 0) && ($urandom_range(3) == 0);
+    return f;
+  endfunction
+
+  function automatic rx_word_t frame_word(frame_c f, int index, int nwords);
+    rx_word_t word;
+    int       nbytes;
+    word = '0;
+    word.sof = (index == 0);
+    word.eof = (index == nwords - 1);
+    nbytes = f.len - 8 * index;
+    if (nbytes > 8) begin
+      nbytes = 8;
+    end
+    if (nbytes < 0) begin
+      nbytes = 0;
+    end
+    word.nbytes = NBYTES_W'(nbytes);
+    for (int b = 0; b < nbytes; b++) begin
+      word.data[8*b+:8] = f.data[8*index+b];
+    end
+    // lanes past the frame carry junk that must never reach a copy
+    for (int b = nbytes; b < 8; b++) begin
+      word.data[8*b+:8] = 8'($urandom);
+    end
+    word.fnum = FNUM_W'(f.id);
+    if (word.eof) begin
+      word.status = f.status;
+    end
+    return word;
+  endfunction
+
+  // Admission must hold one maximum frame beyond the cells other open frames may
+  // still take. Spares parked at idle writers are the only slack allowed.
+  function automatic void check_admission(int w, bit admitted);
+    int pool;
+    int reserved;
+    pool = int'(u_dut.u_cell_alloc.free_count_r) + int'(u_dut.u_cell_alloc.spare_total);
+    reserved = 0;
+    for (int o = 0; o < NUM_INGRESS; o++) begin
+      if ((o != w) && (open_words[o] >= 0)) begin
+        reserved += FRAME_RSV_CELLS - (open_words[o] + CELL_WORDS - 1) / CELL_WORDS;
+      end
+    end
+    if (admitted && (pool - reserved < FRAME_RSV_CELLS)) begin
+      fail($sformatf("writer %0d admitted with %0d cells beyond reservations", w, pool - reserved));
+    end
+    if (!admitted && (pool - reserved >= FRAME_RSV_CELLS + NUM_INGRESS - 1)) begin
+      fail($sformatf("writer %0d dropped with %0d cells beyond reservations", w, pool - reserved));
+    end
+  endfunction
+
+  task automatic writer_proc(int w);
+    running++;
+    while (!stop && !abort) begin
+      frame_c f;
+      int     nwords;
+      bit     want    [NUM_EGRESS];
+      bit     cut_done[NUM_EGRESS];
+      int     gap;
+      int     pace;
+
+      gap = (w <= int'(PORT_B)) ? 20 + $urandom_range(300) : $urandom_range(200);
+      repeat (gap) @(posedge clk);
+      if (stop || abort) begin
+        break;
+      end
+      if ((w > int'(PORT_B)) && !local_on) begin
+        continue;
+      end
+
+      f = make_frame(w);
+      nwords = (f.len == 0) ? 1 : (f.len + 7) / 8;
+      if (f.empty_tail) begin
+        nwords++;
+      end
+      for (int p = 0; p < NUM_EGRESS; p++) begin
+        want[p] = (p != w) && ($urandom_range(99) < copy_pct);
+        cut_done[p] = 1'b0;
+      end
+
+      for (int i = 0; i < nwords; i++) begin
+        drv_word[w]  <= frame_word(f, i, nwords);
+        drv_valid[w] <= 1'b1;
+        // sample in mid-cycle, where the ready and start strobes have settled
+        forever begin
+          @(negedge clk);
+          if (wr_ready[w]) begin
+            break;
+          end
+          if (wr_start[w]) begin
+            fail($sformatf("writer %0d start without a fired word", w));
+          end
+        end
+        // on abort the word still fires, then the writer stops in mid-frame
+        if (abort) begin
+          @(posedge clk);
+          drv_valid[w] <= 1'b0;
+          break;
+        end
+
+        if (i == 0) begin
+          if (!wr_start[w]) begin
+            fail($sformatf("writer %0d sof fired without start", w));
+          end
+          f.admitted = wr_admit[w];
+          f.handle   = wr_handle[w];
+          check_admission(w, f.admitted);
+          if (adm_drop[w] == f.admitted) begin
+            fail($sformatf("writer %0d admission drop strobe disagrees", w));
+          end
+          if (!f.admitted) begin
+            adm_seen[w]++;
+          end
+        end else if (wr_start[w]) begin
+          fail($sformatf("writer %0d start on a later word", w));
+        end
+        @(posedge clk);
+
+        // a forwarding engine cuts through to the other ring port at the header word
+        // when that port is idle, and sends the rest after the frame end
+        if (f.admitted && (i == HEADER_WORD) && (w <= int'(PORT_B))) begin
+          int other;
+          other = 1 - w;
+          if (want[other] && egress_idle[other] && (($urandom_range(
+                  99
+              ) < cut_pct) || f.stall)) begin
+            post_rsv(make_copy(f, other, 1'b1, 1'b1));
+            cut_done[other] = 1'b1;
+          end
+        end
+        if (f.admitted) begin
+          open_words[w] = i + 1;
+        end
+
+        // pacing: ring ports near 1 Gb/s, interlink and generator in bursts
+        pace = 0;
+        if (i == nwords - 1) begin
+          pace = 1;
+        end else if (f.stall && (i == 4)) begin
+          pace = stall_pause;
+        end else if (w <= int'(PORT_B)) begin
+          pace = ring_gap_min + $urandom_range(ring_gap_span);
+        end else if ($urandom_range(9) == 0) begin
+          pace = $urandom_range(40);
+        end
+        if (pace != 0) begin
+          drv_valid[w] <= 1'b0;
+          repeat (pace) @(posedge clk);
+        end
+      end
+      open_words[w] = -1;
+      if (abort) begin
+        break;
+      end
+
+      if (f.admitted) begin
+        if (!f.bad) begin
+          for (int p = 0; p < NUM_EGRESS; p++) begin
+            if (want[p] && !cut_done[p]) begin
+              post_rsv(make_copy(f, p, 1'b0, (w <= int'(PORT_B)) && (p <= int'(PORT_B))));
+            end
+          end
+        end
+        post_release(f);
+      end
+    end
+    if (!abort) begin
+      drv_valid[w] <= 1'b0;
+    end
+    running--;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // FLUSH
+  // ---------------------------------------------------------------------------
+  task automatic flush_proc();
+    running++;
+    while (!stop && !abort) begin
+      int p;
+      int guard;
+      repeat (500 + $urandom_range(3000)) @(posedge clk);
+      if (stop || abort) begin
+        break;
+      end
+      // rise while a reservation of that port waits for its commit, if there is one
+      p = $urandom_range(NUM_EGRESS - 1);
+      guard = $urandom_range(1) ? 0 : 2000;
+      while ((open_rsv.size() == 0) && (guard < 2000) && !abort) begin
+        @(posedge clk);
+        guard++;
+      end
+      if (open_rsv.size() != 0) begin
+        p = open_rsv[0].port;
+      end
+      egress_flush[p] <= 1'b1;
+      repeat (20 + $urandom_range(100)) @(posedge clk);
+      guard = 0;
+      @(negedge clk);
+      while (!egress_idle[p] && !abort && (guard < 20_000)) begin
+        @(negedge clk);
+        guard++;
+      end
+      @(posedge clk);
+      if (guard >= 20_000) begin
+        fail($sformatf("port %0d not idle under flush", p));
+      end
+      for (int q = 0; q < 2 * NUM_PRIO; q++) begin
+        flushed[p] += model_q[p][q].size();
+        model_q[p][q].delete();
+      end
+      repeat ($urandom_range(300)) @(posedge clk);
+      egress_flush[p] <= 1'b0;
+      @(posedge clk);
+    end
+    running--;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // PHASES
+  // ---------------------------------------------------------------------------
+  task automatic clear_model();
+    act_q.delete();
+    rsv_issued.delete();
+    open_rsv.delete();
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      for (int q = 0; q < 2 * NUM_PRIO; q++) begin
+        model_q[p][q].delete();
+      end
+      cur_copy[p] = null;
+      rx_bytes[p].delete();
+      sof_seen[p] = 1'b0;
+      refusals[p] = 0;
+      total_tail_drops += tail_drops[p];
+      total_commit_drops += commit_drops[p];
+      commit_drops[p] = 0;
+      flushed[p] = 0;
+      tail_drops[p] = 0;
+    end
+    for (int w = 0; w < NUM_INGRESS; w++) begin
+      open_words[w] = -1;
+      total_adm_drops += adm_drops[w];
+      adm_drops[w] = 0;
+      adm_seen[w]  = 0;
+    end
+  endtask
+
+  task automatic idle_inputs();
+    for (int w = 0; w < NUM_INGRESS; w++) begin
+      drv_valid[w] <= 1'b0;
+      drv_word[w]  <= '0;
+    end
+    rsv_valid      <= 1'b0;
+    rsv_req        <= '0;
+    enq_commit     <= 1'b0;
+    enq_cancel     <= 1'b0;
+    release_valid  <= 1'b0;
+    release_handle <= '0;
+    egress_flush   <= '0;
+  endtask
+
+  task automatic set_defaults();
+    cfg = '0;
+    cfg.speed_a = SPEED_1000;
+    cfg.speed_b = SPEED_1000;
+    cfg.port_en = '1;
+    cfg.queue_frame_limit = QLIM_W'(64);
+    cfg.port_cell_limit = QLIM_W'(192);
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ready_pct[p] = 80;
+    end
+    bad_pct = 10;
+    stall_pct = 0;
+    copy_pct = 60;
+    cut_pct = 70;
+    cancel_pct = 10;
+    flush_on = 1'b0;
+    local_on = 1'b1;
+    commit_delay = 3;
+    ring_gap_min = 12;
+    ring_gap_span = 14;
+    stall_pause = STALL_PAUSE;
+    len_max = 2044;
+    prio_max = NUM_PRIO - 1;
+  endtask
+
+  task automatic start_traffic();
+    stop  = 1'b0;
+    abort = 1'b0;
+    for (int w = 0; w < NUM_INGRESS; w++) begin
+      automatic int ww = w;
+      fork
+        writer_proc(ww);
+      join_none
+    end
+    fork
+      fwd_proc();
+    join_none
+    if (flush_on) begin
+      fork
+        flush_proc();
+      join_none
+    end
+    #0;
+  endtask
+
+  task automatic check_all_free(string phase);
+    int free_cells;
+    free_cells = int'(u_dut.u_cell_alloc.free_count_r) + int'(u_dut.u_cell_alloc.spare_total);
+    if ((free_cells != NUM_CELLS) || (u_dut.u_cell_alloc.alloc_count_r != '0)) begin
+      fail($sformatf(
+           "%s: %0d cells free, %0d allocated", phase, free_cells, u_dut.u_cell_alloc.alloc_count_r
+           ));
+    end
+  endtask
+
+  // Stop the sources, let every copy leave, then check the books.
+  task automatic drain(string phase);
+    int guard;
+    bit empty;
+    stop  = 1'b1;
+    guard = 0;
+    while ((running != 0) && (guard < DRAIN_CYCLES)) begin
+      @(posedge clk);
+      guard++;
+    end
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ready_pct[p] = 100;
+    end
+    do begin
+      @(posedge clk);
+      guard++;
+      empty = (running == 0) && (open_rsv.size() == 0) && (&egress_idle);
+      for (int p = 0; p < NUM_EGRESS; p++) begin
+        for (int q = 0; q < 2 * NUM_PRIO; q++) begin
+          empty &= model_q[p][q].size() == 0;
+        end
+        empty &= cur_copy[p] == null;
+      end
+    end while (!empty && (guard < DRAIN_CYCLES));
+    if (!empty) begin
+      fail($sformatf("%s: traffic did not drain", phase));
+      for (int p = 0; p < NUM_EGRESS; p++) begin
+        for (int q = 0; q < 2 * NUM_PRIO; q++) begin
+          if (model_q[p][q].size() != 0) begin
+            $display("  port %0d queue %0d holds %0d copies", p, q, model_q[p][q].size());
+          end
+        end
+      end
+    end
+    repeat (3000) @(posedge clk);
+    check_all_free(phase);
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      if (tail_drops[p] != refusals[p] + commit_drops[p] + flushed[p]) begin
+        fail($sformatf(
+             "%s: port %0d tail drops %0d, expected %0d + %0d + %0d",
+             phase,
+             p,
+             tail_drops[p],
+             refusals[p],
+             commit_drops[p],
+             flushed[p]
+             ));
+      end
+    end
+    for (int w = 0; w < NUM_INGRESS; w++) begin
+      if (adm_drops[w] != adm_seen[w]) begin
+        fail($sformatf(
+             "%s: writer %0d admission drops %0d, seen %0d", phase, w, adm_drops[w], adm_seen[w]));
+      end
+    end
+    $display("[%0d] %s: delivered A %0d B %0d C %0d, bad %0d/%0d/%0d, tail drops %0d/%0d/%0d,",
+             cycle, phase, delivered[0], delivered[1], delivered[2], delivered_bad[0],
+             delivered_bad[1], delivered_bad[2], tail_drops[0], tail_drops[1], tail_drops[2]);
+    $display("    admission drops %0d/%0d/%0d/%0d, flushed %0d/%0d/%0d", adm_drops[0],
+             adm_drops[1], adm_drops[2], adm_drops[3], flushed[0], flushed[1], flushed[2]);
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      delivered[p] = 0;
+      delivered_bad[p] = 0;
+    end
+    clear_model();
+  endtask
+
+  task automatic run_phase(string phase, int cycles);
+    $display("[%0d] phase %s", cycle, phase);
+    start_traffic();
+    repeat (cycles) @(posedge clk);
+    drain(phase);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  // ---------------------------------------------------------------------------
+  initial begin
+    cycle = 0;
+    errors = 0;
+    frame_ids = 0;
+    running = 0;
+    rd_ready = '0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      flush_time[p] = -1000;
+    end
+    set_defaults();
+    idle_inputs();
+    clear_model();
+    rst_n = 1'b0;
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    check_all_free("reset");
+
+    // mixed traffic
+    run_phase("random", 40_000);
+
+    // tail drops on small limits
+    cfg.queue_frame_limit = QLIM_W'(2);
+    cfg.port_cell_limit = QLIM_W'(24);
+    copy_pct = 90;
+    prio_max = 1;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ready_pct[p] = 30;
+    end
+    $display("[%0d] phase small limits", cycle);
+    start_traffic();
+    repeat (10_000) @(posedge clk);
+    // limits lowered below the occupancy drop nothing already queued
+    @(negedge clk);
+    cfg.queue_frame_limit = QLIM_W'(1);
+    cfg.port_cell_limit   = QLIM_W'(4);
+    repeat (8_000) @(posedge clk);
+    @(negedge clk);
+    cfg.queue_frame_limit = QLIM_W'(2);
+    cfg.port_cell_limit   = QLIM_W'(24);
+    repeat (12_000) @(posedge clk);
+    drain("small limits");
+    set_defaults();
+
+    // full buffer: nothing leaves until the admission drops start
+    cfg.queue_frame_limit = QLIM_W'(1023);
+    cfg.port_cell_limit = QLIM_W'(1023);
+    copy_pct = 90;
+    bad_pct = 0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ready_pct[p] = 0;
+    end
+    $display("[%0d] phase full buffer", cycle);
+    start_traffic();
+    fork
+      begin
+        int guard;
+        guard = 0;
+        while ((adm_drops[0] + adm_drops[1] + adm_drops[2] + adm_drops[3] < 20)
+               && (guard < 100_000)) begin
+          @(posedge clk);
+          guard++;
+        end
+        if (guard >= 100_000) begin
+          fail("full buffer: no admission drop");
+        end
+      end
+    join
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ready_pct[p] = 70;
+    end
+    repeat (5000) @(posedge clk);
+    drain("full buffer");
+    set_defaults();
+
+    // egress flush under traffic
+    flush_on = 1'b1;
+    commit_delay = 60;
+    run_phase("flush", 80_000);
+    set_defaults();
+
+    // writer stall under cut-through readers
+    stall_pct = 40;
+    cut_pct   = 100;
+    local_on  = 1'b0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ready_pct[p] = 100;
+    end
+    copy_pct = 100;
+    run_phase("stall", 120_000);
+    if (stall_cuts == 0) begin
+      fail("stall: no cut-through copy ended by the stall timer");
+    end
+    set_defaults();
+
+    // stall timer at 100 Mb/s, where a word takes about 246 cycles
+    cfg.speed_a = SPEED_100;
+    cfg.speed_b = SPEED_100;
+    ring_gap_min = 220;
+    ring_gap_span = 40;
+    stall_pause = 1600;
+    len_max = 300;
+    stall_pct = 50;
+    cut_pct = 100;
+    copy_pct = 100;
+    local_on = 1'b0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ready_pct[p] = 100;
+    end
+    begin
+      int cuts_before;
+      cuts_before = stall_cuts;
+      run_phase("stall 100M", 150_000);
+      if (stall_cuts == cuts_before) begin
+        fail("stall 100M: no cut-through copy ended by the stall timer");
+      end
+    end
+    set_defaults();
+
+    // reset in mid-traffic
+    $display("[%0d] phase reset", cycle);
+    start_traffic();
+    repeat (15_000 + $urandom_range(5000)) @(posedge clk);
+    abort = 1'b1;
+    while (running != 0) begin
+      @(posedge clk);
+    end
+    rst_n <= 1'b0;
+    idle_inputs();
+    repeat (5) @(posedge clk);
+    clear_model();
+    rst_n <= 1'b1;
+    @(posedge clk);
+    check_all_free("reset in traffic");
+    run_phase("after reset", 30_000);
+
+    $display("[%0d] frames %0d, copies delivered %0d, commits %0d, cancels %0d, cut %0d", cycle,
+             frame_ids, total_delivered, commits, cancels, cut_copies);
+    $display("    stall cuts %0d, admission drops %0d, tail drops %0d, commits under flush %0d",
+             stall_cuts, total_adm_drops, total_tail_drops, total_commit_drops);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "tb_bqm failed");
+    end
+    $finish;
+  end
+
+endmodule
