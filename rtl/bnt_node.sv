@@ -1,0 +1,540 @@
+// Three-port HSR/PRP node: ring ports A and B, interlink C, registers and time base.
+module bnt_node
+  import bnt_pkg::*;
+  import bnt_cfg_pkg::*;
+#(
+  parameter int unsigned REBOOT_CYCLES = 192_000_000  // node reboot interval, 500 ms
+) (
+  input  logic                 i_clk,
+  input  logic                 i_rst_n,
+  // ring port A
+  input  logic                 i_a_rx_clk,
+  input  logic                 i_a_rx_rst_n,
+  input  logic [          7:0] i_a_rxd,
+  input  logic                 i_a_rx_dv,
+  input  logic                 i_a_rx_er,
+  input  logic                 i_a_tx_clk,
+  input  logic                 i_a_tx_rst_n,
+  output logic [          7:0] o_a_txd,
+  output logic                 o_a_tx_en,
+  output logic                 o_a_tx_er,
+  input  logic                 i_a_link_up,
+  // ring port B
+  input  logic                 i_b_rx_clk,
+  input  logic                 i_b_rx_rst_n,
+  input  logic [          7:0] i_b_rxd,
+  input  logic                 i_b_rx_dv,
+  input  logic                 i_b_rx_er,
+  input  logic                 i_b_tx_clk,
+  input  logic                 i_b_tx_rst_n,
+  output logic [          7:0] o_b_txd,
+  output logic                 o_b_tx_en,
+  output logic                 o_b_tx_er,
+  input  logic                 i_b_link_up,
+  // interlink in
+  input  logic [         31:0] i_s_axis_tdata,
+  input  logic [          3:0] i_s_axis_tkeep,
+  input  logic                 i_s_axis_tvalid,
+  output logic                 o_s_axis_tready,
+  input  logic                 i_s_axis_tlast,
+  input  logic [S_TUSER_W-1:0] i_s_axis_tuser,
+  // interlink out
+  output logic [         31:0] o_m_axis_tdata,
+  output logic [          3:0] o_m_axis_tkeep,
+  output logic                 o_m_axis_tvalid,
+  input  logic                 i_m_axis_tready,
+  output logic                 o_m_axis_tlast,
+  output logic [M_TUSER_W-1:0] o_m_axis_tuser,
+  // registers
+  input  logic [         15:0] i_s_axil_awaddr,
+  input  logic                 i_s_axil_awvalid,
+  output logic                 o_s_axil_awready,
+  input  logic [         31:0] i_s_axil_wdata,
+  input  logic [          3:0] i_s_axil_wstrb,
+  input  logic                 i_s_axil_wvalid,
+  output logic                 o_s_axil_wready,
+  output logic [          1:0] o_s_axil_bresp,
+  output logic                 o_s_axil_bvalid,
+  input  logic                 i_s_axil_bready,
+  input  logic [         15:0] i_s_axil_araddr,
+  input  logic                 i_s_axil_arvalid,
+  output logic                 o_s_axil_arready,
+  output logic [         31:0] o_s_axil_rdata,
+  output logic [          1:0] o_s_axil_rresp,
+  output logic                 o_s_axil_rvalid,
+  input  logic                 i_s_axil_rready,
+  // time
+  output logic [         47:0] o_tod_sec,
+  output logic [         31:0] o_tod_ns,
+  output logic [         15:0] o_tod_frac,
+  output logic                 o_pps,
+  output logic                 o_sample_pulse,
+  output logic                 o_irq
+);
+
+  localparam int RING_A = 0;
+  localparam int RING_B = 1;
+
+  // ---------------------------------------------------------------------------
+  // CONFIGURATION AND TIME
+  // ---------------------------------------------------------------------------
+  cfg_t                   cfg;
+  status_t                status;
+  status_t                fwd_status;
+  stat_ev_t               stat_ev;
+  logic    [   IRQ_W-1:0] irq_ev;
+  tstamp_t                now;
+  logic    [NUM_RING-1:0] link_up;
+  logic    [NUM_RING-1:0] link_up_r;
+
+  bnt_time_base u_time_base (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_cfg  (cfg),
+    .o_now  (now)
+  );
+
+  bnt_pulse_gen u_pulse_gen (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_cfg         (cfg),
+    .i_tod         (now.tod),
+    .o_pps         (o_pps),
+    .o_sample_pulse(o_sample_pulse)
+  );
+
+  assign o_tod_sec  = now.tod.sec;
+  assign o_tod_ns   = {{(32 - NS_W) {1'b0}}, now.tod.ns};
+  assign o_tod_frac = now.tod.subns;
+
+  bnt_sync_bit #(
+    .WIDTH(NUM_RING)
+  ) u_link_sync (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_async({i_b_link_up, i_a_link_up}),
+    .o_sync (link_up)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_up_r <= '0;
+    end else begin
+      link_up_r <= link_up;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RECEIVE
+  // ---------------------------------------------------------------------------
+  rx_word_t     [NUM_INGRESS-1:0] wr_word;
+  logic         [NUM_INGRESS-1:0] wr_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the local writer slot has no source yet
+  logic         [NUM_INGRESS-1:0] wr_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [ NUM_EGRESS-1:0] sfd;
+  /* verilator lint_off UNUSEDSIGNAL */  // crossing state is kept for debug visibility only
+  logic         [   NUM_RING-1:0] rx_active;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           reboot_hold;
+
+  hdr_rec_t     [ NUM_EGRESS-1:0] hdr;
+  logic         [ NUM_EGRESS-1:0] hdr_valid;
+  eof_rec_t     [ NUM_EGRESS-1:0] eof;
+  logic         [ NUM_EGRESS-1:0] eof_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // PTP records wait for the transparent clock
+  ptp_fields_t  [ NUM_EGRESS-1:0] ptp;
+  logic         [ NUM_EGRESS-1:0] ptp_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  port_ev_t     [ NUM_EGRESS-1:0] rx_ev;
+
+  bnt_rx_mac u_rx_mac_a (
+    .i_rx_clk    (i_a_rx_clk),
+    .i_rx_rst_n  (i_a_rx_rst_n),
+    .i_rxd       (i_a_rxd),
+    .i_rx_dv     (i_a_rx_dv),
+    .i_rx_er     (i_a_rx_er),
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_enable    (cfg.port_en[PORT_A]),
+    .i_speed     (cfg.speed_a),
+    .o_word      (wr_word[PORT_A]),
+    .o_word_valid(wr_valid[PORT_A]),
+    .i_word_ready(wr_ready[PORT_A]),
+    .o_sfd       (sfd[PORT_A]),
+    .o_active    (rx_active[RING_A])
+  );
+
+  bnt_rx_mac u_rx_mac_b (
+    .i_rx_clk    (i_b_rx_clk),
+    .i_rx_rst_n  (i_b_rx_rst_n),
+    .i_rxd       (i_b_rxd),
+    .i_rx_dv     (i_b_rx_dv),
+    .i_rx_er     (i_b_rx_er),
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_enable    (cfg.port_en[PORT_B]),
+    .i_speed     (cfg.speed_b),
+    .o_word      (wr_word[PORT_B]),
+    .o_word_valid(wr_valid[PORT_B]),
+    .i_word_ready(wr_ready[PORT_B]),
+    .o_sfd       (sfd[PORT_B]),
+    .o_active    (rx_active[RING_B])
+  );
+
+  bnt_axis_rx u_axis_rx (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_enable    (cfg.port_en[PORT_C]),
+    .i_hold      (reboot_hold),
+    .i_tdata     (i_s_axis_tdata),
+    .i_tkeep     (i_s_axis_tkeep),
+    .i_tvalid    (i_s_axis_tvalid),
+    .o_tready    (o_s_axis_tready),
+    .i_tlast     (i_s_axis_tlast),
+    .i_tuser     (i_s_axis_tuser),
+    .o_word      (wr_word[PORT_C]),
+    .o_word_valid(wr_valid[PORT_C]),
+    .i_word_ready(wr_ready[PORT_C]),
+    .o_sfd       (sfd[PORT_C])
+  );
+
+  // The local generator's writer slot stays idle until the PTP generator is built.
+  assign wr_word[PORT_LOCAL]  = '0;
+  assign wr_valid[PORT_LOCAL] = 1'b0;
+
+  speed_e [NUM_EGRESS-1:0] port_speed;
+  logic   [NUM_EGRESS-1:0][31:0] rx_latency;
+  logic   [NUM_EGRESS-1:0][31:0] tx_latency;
+
+  assign port_speed = {SPEED_1000, cfg.speed_b, cfg.speed_a};
+  assign rx_latency = {32'd0, cfg.rx_lat_b, cfg.rx_lat_a};
+  assign tx_latency = {32'd0, cfg.tx_lat_b, cfg.tx_lat_a};
+
+  for (genvar port = 0; port < NUM_EGRESS; port++) begin : g_parser
+    bnt_rx_parser #(
+      .PORT(port_e'(port))
+    ) u_rx_parser (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_word      (wr_word[port]),
+      .i_word_fire (wr_valid[port] && wr_ready[port]),
+      .i_sfd       (sfd[port]),
+      .i_now       (now),
+      .i_speed     (port_speed[port]),
+      .i_rx_latency(rx_latency[port]),
+      .o_hdr       (hdr[port]),
+      .o_hdr_valid (hdr_valid[port]),
+      .o_eof       (eof[port]),
+      .o_eof_valid (eof_valid[port]),
+      .o_ptp       (ptp[port]),
+      .o_ptp_valid (ptp_valid[port]),
+      .o_ev        (rx_ev[port])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // BUFFER, DUPLICATE TABLE AND FORWARDING
+  // ---------------------------------------------------------------------------
+  logic     [NUM_INGRESS-1:0] wr_start;
+  logic     [NUM_INGRESS-1:0] wr_admit;
+  handle_t  [NUM_INGRESS-1:0] wr_handle;
+  logic                       rsv_valid;
+  enq_req_t                   rsv_req;
+  logic                       rsv_done;
+  logic                       rsv_ok;
+  logic                       enq_commit;
+  logic                       enq_cancel;
+  logic                       release_valid;
+  handle_t                    release_handle;
+  logic     [ NUM_EGRESS-1:0] egress_idle;
+  tx_word_t [ NUM_EGRESS-1:0] rd_word;
+  logic     [ NUM_EGRESS-1:0] rd_valid;
+  logic     [ NUM_EGRESS-1:0] rd_ready;
+  tx_desc_t [ NUM_EGRESS-1:0] rd_desc;
+  logic     [ NUM_EGRESS-1:0] egress_flush;
+  logic     [ NUM_EGRESS-1:0] tail_drop;
+  logic     [NUM_INGRESS-1:0] adm_drop;
+
+  dup_req_t                   dup_req;
+  logic                       dup_req_valid;
+  logic                       dup_req_ready;
+  dup_rsp_t                   dup_rsp;
+  logic                       dup_rsp_valid;
+  logic                       dup_flush;
+  logic                       dup_flush_busy;
+
+  logic     [ NUM_EGRESS-1:0] cut_end;
+  logic     [ NUM_EGRESS-1:0] cut_end_bad;
+  logic     [ NUM_EGRESS-1:0][MAC_W-1:0] cut_end_sa;
+  logic     [ NUM_EGRESS-1:0][SEQ_W-1:0] cut_end_seq;
+  global_ev_t                 glb_ev;
+  logic     [ NUM_EGRESS-1:0] own_drop;
+  logic     [ NUM_EGRESS-1:0] wrong_lan;
+  logic     [   NUM_RING-1:0] tx_active;
+
+  bnt_bqm u_bqm (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_cfg           (cfg),
+    .i_wr_word       (wr_word),
+    .i_wr_valid      (wr_valid),
+    .o_wr_ready      (wr_ready),
+    .o_wr_start      (wr_start),
+    .o_wr_admit      (wr_admit),
+    .o_wr_handle     (wr_handle),
+    .i_rsv_valid     (rsv_valid),
+    .i_rsv_req       (rsv_req),
+    .o_rsv_done      (rsv_done),
+    .o_rsv_ok        (rsv_ok),
+    .i_enq_commit    (enq_commit),
+    .i_enq_cancel    (enq_cancel),
+    .i_release_valid (release_valid),
+    .i_release_handle(release_handle),
+    .o_egress_idle   (egress_idle),
+    .o_rd_word       (rd_word),
+    .o_rd_valid      (rd_valid),
+    .i_rd_ready      (rd_ready),
+    .o_rd_desc       (rd_desc),
+    .i_egress_flush  (egress_flush),
+    .o_tail_drop     (tail_drop),
+    .o_adm_drop      (adm_drop)
+  );
+
+  // A transmit side in reset flushes its queue; the interlink has no reset of its own.
+  assign egress_flush = {1'b0, ~tx_active};
+
+  bnt_dup u_dup (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_req         (dup_req),
+    .i_req_valid   (dup_req_valid),
+    .o_req_ready   (dup_req_ready),
+    .o_rsp         (dup_rsp),
+    .o_rsp_valid   (dup_rsp_valid),
+    .i_forget_ticks(cfg.forget_ticks),
+    .i_tick_cycles (cfg.tick_cycles),
+    .i_flush       (dup_flush),
+    .o_flush_busy  (dup_flush_busy)
+  );
+
+  bnt_fwd #(
+    .REBOOT_CYCLES(REBOOT_CYCLES)
+  ) u_fwd (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_cfg           (cfg),
+    .i_link_up       (link_up),
+    .i_hdr           (hdr),
+    .i_hdr_valid     (hdr_valid),
+    .i_eof           (eof),
+    .i_eof_valid     (eof_valid),
+    .i_wr_start      (wr_start),
+    .i_wr_admit      (wr_admit),
+    .i_wr_handle     (wr_handle),
+    .i_egress_idle   (egress_idle),
+    .o_dup_req       (dup_req),
+    .o_dup_req_valid (dup_req_valid),
+    .i_dup_req_ready (dup_req_ready),
+    .i_dup_rsp       (dup_rsp),
+    .i_dup_rsp_valid (dup_rsp_valid),
+    .o_dup_flush     (dup_flush),
+    .i_dup_flush_busy(dup_flush_busy),
+    .o_rsv_valid     (rsv_valid),
+    .o_rsv_req       (rsv_req),
+    .i_rsv_done      (rsv_done),
+    .i_rsv_ok        (rsv_ok),
+    .o_enq_commit    (enq_commit),
+    .o_enq_cancel    (enq_cancel),
+    .o_release_valid (release_valid),
+    .o_release_handle(release_handle),
+    .i_cut_end       (cut_end),
+    .i_cut_end_bad   (cut_end_bad),
+    .i_cut_end_sa    (cut_end_sa),
+    .i_cut_end_seq   (cut_end_seq),
+    .o_reboot_hold   (reboot_hold),
+    .o_status        (fwd_status),
+    .o_glb_ev        (glb_ev),
+    .o_own_drop      (own_drop),
+    .o_wrong_lan     (wrong_lan)
+  );
+
+  // ---------------------------------------------------------------------------
+  // TRANSMIT
+  // ---------------------------------------------------------------------------
+  mac_word_t [NUM_EGRESS-1:0] mac_word;
+  logic      [NUM_EGRESS-1:0] mac_valid;
+  logic      [NUM_EGRESS-1:0] mac_ready;
+  logic      [NUM_EGRESS-1:0] tx_start;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the interlink carries tuser; egress times wait for the transparent clock
+  m_tuser_t  [NUM_EGRESS-1:0] tuser;
+  tstamp_t   [NUM_EGRESS-1:0] egress_ts;
+  logic      [NUM_EGRESS-1:0] egress_ts_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [NUM_EGRESS-1:0] tx_frame;
+  logic      [NUM_EGRESS-1:0] tx_bad;
+  logic      [  NUM_RING-1:0] underrun;
+
+  for (genvar port = 0; port < NUM_EGRESS; port++) begin : g_tx_path
+    bnt_tx_path #(
+      .PORT(port_e'(port))
+    ) u_tx_path (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_word           (rd_word[port]),
+      .i_word_valid     (rd_valid[port]),
+      .o_word_ready     (rd_ready[port]),
+      .i_desc           (rd_desc[port]),
+      .o_word           (mac_word[port]),
+      .o_word_valid     (mac_valid[port]),
+      .i_word_ready     (mac_ready[port]),
+      .o_tuser          (tuser[port]),
+      .i_start          (tx_start[port]),
+      .i_speed          (port_speed[port]),
+      .i_tx_latency     (tx_latency[port]),
+      .i_now            (now),
+      .o_egress_ts      (egress_ts[port]),
+      .o_egress_ts_valid(egress_ts_valid[port]),
+      .o_cut_end        (cut_end[port]),
+      .o_cut_end_bad    (cut_end_bad[port]),
+      .o_cut_end_sa     (cut_end_sa[port]),
+      .o_cut_end_seq    (cut_end_seq[port]),
+      .o_tx_frame       (tx_frame[port]),
+      .o_tx_bad         (tx_bad[port])
+    );
+  end
+
+  bnt_tx_mac u_tx_mac_a (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_word      (mac_word[PORT_A]),
+    .i_word_valid(mac_valid[PORT_A]),
+    .o_word_ready(mac_ready[PORT_A]),
+    .i_enable    (cfg.port_en[PORT_A]),
+    .i_speed     (cfg.speed_a),
+    .o_start     (tx_start[PORT_A]),
+    .o_underrun  (underrun[RING_A]),
+    .o_active    (tx_active[RING_A]),
+    .i_tx_clk    (i_a_tx_clk),
+    .i_tx_rst_n  (i_a_tx_rst_n),
+    .o_txd       (o_a_txd),
+    .o_tx_en     (o_a_tx_en),
+    .o_tx_er     (o_a_tx_er)
+  );
+
+  bnt_tx_mac u_tx_mac_b (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_word      (mac_word[PORT_B]),
+    .i_word_valid(mac_valid[PORT_B]),
+    .o_word_ready(mac_ready[PORT_B]),
+    .i_enable    (cfg.port_en[PORT_B]),
+    .i_speed     (cfg.speed_b),
+    .o_start     (tx_start[PORT_B]),
+    .o_underrun  (underrun[RING_B]),
+    .o_active    (tx_active[RING_B]),
+    .i_tx_clk    (i_b_tx_clk),
+    .i_tx_rst_n  (i_b_tx_rst_n),
+    .o_txd       (o_b_txd),
+    .o_tx_en     (o_b_tx_en),
+    .o_tx_er     (o_b_tx_er)
+  );
+
+  bnt_axis_tx u_axis_tx (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_word      (mac_word[PORT_C]),
+    .i_word_valid(mac_valid[PORT_C]),
+    .o_word_ready(mac_ready[PORT_C]),
+    .i_tuser     (tuser[PORT_C]),
+    .o_tdata     (o_m_axis_tdata),
+    .o_tkeep     (o_m_axis_tkeep),
+    .o_tvalid    (o_m_axis_tvalid),
+    .i_tready    (i_m_axis_tready),
+    .o_tlast     (o_m_axis_tlast),
+    .o_tuser     (o_m_axis_tuser),
+    .o_start     (tx_start[PORT_C])
+  );
+
+  // ---------------------------------------------------------------------------
+  // COUNTERS, STATUS AND INTERRUPTS
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    stat_ev = '0;
+    for (int port = 0; port < NUM_EGRESS; port++) begin
+      stat_ev.port[port]              = rx_ev[port];
+      stat_ev.port[port].rx_adm_drop  = adm_drop[port];
+      stat_ev.port[port].rx_own_drop  = own_drop[port];
+      stat_ev.port[port].rx_wrong_lan = wrong_lan[port];
+      stat_ev.port[port].tx_frames    = tx_frame[port];
+      stat_ev.port[port].tx_bad       = tx_bad[port];
+      stat_ev.port[port].tx_tail_drop = tail_drop[port];
+    end
+    stat_ev.port[PORT_A].tx_underrun = underrun[RING_A];
+    stat_ev.port[PORT_B].tx_underrun = underrun[RING_B];
+    stat_ev.glb                      = glb_ev;
+  end
+
+  always_comb begin
+    status         = fwd_status;
+    status.link_up = link_up;
+  end
+
+  always_comb begin
+    irq_ev                  = '0;
+    irq_ev[IRQ_MODE_DONE]   = fwd_status.mode_done;
+    irq_ev[IRQ_LINK_A]      = link_up[RING_A] ^ link_up_r[RING_A];
+    irq_ev[IRQ_LINK_B]      = link_up[RING_B] ^ link_up_r[RING_B];
+    irq_ev[IRQ_ADM_DROP]    = |adm_drop;
+    irq_ev[IRQ_UNDERRUN]    = |underrun;
+    irq_ev[IRQ_TS_MISMATCH] = rx_ev[PORT_A].rx_ts_mismatch || rx_ev[PORT_B].rx_ts_mismatch
+                              || rx_ev[PORT_C].rx_ts_mismatch;
+    for (int port = 0; port < NUM_EGRESS; port++) begin
+      irq_ev[IRQ_RX_ERROR] |= rx_ev[port].rx_fcs_err || rx_ev[port].rx_err
+                              || rx_ev[port].rx_align_err || rx_ev[port].rx_runt
+                              || rx_ev[port].rx_oversize || rx_ev[port].rx_trunc;
+    end
+  end
+
+  bnt_regs u_regs (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_s_axil_awaddr (i_s_axil_awaddr),
+    .i_s_axil_awvalid(i_s_axil_awvalid),
+    .o_s_axil_awready(o_s_axil_awready),
+    .i_s_axil_wdata  (i_s_axil_wdata),
+    .i_s_axil_wstrb  (i_s_axil_wstrb),
+    .i_s_axil_wvalid (i_s_axil_wvalid),
+    .o_s_axil_wready (o_s_axil_wready),
+    .o_s_axil_bresp  (o_s_axil_bresp),
+    .o_s_axil_bvalid (o_s_axil_bvalid),
+    .i_s_axil_bready (i_s_axil_bready),
+    .i_s_axil_araddr (i_s_axil_araddr),
+    .i_s_axil_arvalid(i_s_axil_arvalid),
+    .o_s_axil_arready(o_s_axil_arready),
+    .o_s_axil_rdata  (o_s_axil_rdata),
+    .o_s_axil_rresp  (o_s_axil_rresp),
+    .o_s_axil_rvalid (o_s_axil_rvalid),
+    .i_s_axil_rready (i_s_axil_rready),
+    .o_cfg           (cfg),
+    .i_status        (status),
+    .i_ev            (stat_ev),
+    .i_now           (now),
+    .i_irq_ev        (irq_ev),
+    .o_irq           (o_irq)
+  );
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  a_m_axis_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_axis_tvalid && !i_m_axis_tready |=> o_m_axis_tvalid
+      && $stable({o_m_axis_tdata, o_m_axis_tkeep, o_m_axis_tlast, o_m_axis_tuser}));
+
+  a_no_local_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !wr_start[PORT_LOCAL]);
+`endif
+
+endmodule
