@@ -1,0 +1,36 @@
+export PLATFORM    = asap7
+export DESIGN_NAME ?= bnt_node
+
+# The flow starts from the synthesized netlist, which the make target passes in.
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE      = $(DESIGN_DIR)/bnt_node.sdc
+
+# MACROS
+# Only the RAM macros that the netlists instantiate.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+                         $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
+                         $(PLATFORM_DIR)/lef/fakeram_512x8.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_256x32.lib \
+                         $(LIB_DIR)/fakeram_256x64.lib \
+                         $(LIB_DIR)/fakeram_256x128.lib \
+                         $(LIB_DIR)/fakeram_512x8.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+# The RAM macros take most of the area, so the core is sized loosely around them.
+export CORE_UTILIZATION = 30
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY    = 0.55
+
+# TIMING REPAIR
+# Hold is repaired with 60 ps to spare, because detailed routing takes back some
+# 35 ps on port paths at the fast corner.
+export HOLD_SLACK_MARGIN = 60
