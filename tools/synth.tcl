@@ -1,0 +1,76 @@
+proc words {name} {
+  return [regexp -all -inline {\S+} $::env($name)]
+}
+
+proc list_sources {lists} {
+  set sources {}
+  foreach list $lists {
+    set channel [open $list r]
+    foreach line [split [read $channel] "\n"] {
+      set line [string trim [regsub {//.*$|#.*$} $line ""]]
+      if {$line ne ""} {
+        lappend sources $line
+      }
+    }
+    close $channel
+  }
+  return $sources
+}
+
+proc append_report {target title source} {
+  set channel [open $source r]
+  set text [read $channel]
+  close $channel
+  file delete $source
+  set channel [open $target a]
+  puts $channel "==== $title"
+  puts -nonewline $channel $text
+  puts $channel ""
+  close $channel
+}
+
+# SETTINGS
+# Every setting comes from synth.mk through the environment.
+set top $env(SYNTH_TOP)
+set out $env(SYNTH_OUT)
+file mkdir $out
+foreach report {timing.rpt area.rpt} {
+  file delete $out/$report
+}
+
+# LIBRARIES
+# Cell libraries come first, because the first Liberty file sets the time unit.
+set_thread_count $env(SYNTH_THREADS)
+read_liberty -dont_use [words SYNTH_DONT_USE] {*}[words SYNTH_CELL_LIBS] {*}[words SYNTH_MACRO_LIBS]
+read_lef {*}[words SYNTH_LEFS]
+
+# DESIGN
+set_design_rules -same_polarity
+read_rtl -top $top {*}[list_sources [words SYNTH_FILE_LISTS]]
+read_sdc $env(SYNTH_SDC)
+
+# The stages guide the equivalence check of the layout.
+if {$env(SYNTH_STAGES) ne ""} {
+  synthesize -effort $env(SYNTH_EFFORT) -stages $env(SYNTH_STAGES)
+} else {
+  synthesize -effort $env(SYNTH_EFFORT)
+}
+write_netlist $out/$top.v
+
+# TIMING
+report_results > $out/part.rpt
+append_report $out/timing.rpt "SUMMARY" $out/part.rpt
+foreach clock [words SYNTH_CLOCKS] {
+  report_checks -to [get_clocks $clock] -path_count 1 > $out/part.rpt
+  append_report $out/timing.rpt "CLOCK $clock" $out/part.rpt
+}
+report_checks -path_count 1000 -format end -slack_max 0 > $out/part.rpt
+append_report $out/timing.rpt "FAILING ENDPOINTS" $out/part.rpt
+report_checks -path_count 10 > $out/part.rpt
+append_report $out/timing.rpt "WORST PATHS" $out/part.rpt
+
+# AREA
+report_design_area > $out/part.rpt
+append_report $out/area.rpt "DESIGN AREA" $out/part.rpt
+report_cell_usage -flat > $out/part.rpt
+append_report $out/area.rpt "CELL USAGE" $out/part.rpt
