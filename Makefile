@@ -14,6 +14,7 @@ SHIPPED  := bnt_node:$(NODE_F) bnt_bqm:rtl/bqm.f bnt_dup:rtl/dup.f
 all: lint elab test
 
 include tools/flow.mk
+include tools/synth.mk
 
 # ---------------------------------------------------------------------------
 # LINT
