@@ -1,0 +1,1017 @@
+#include "bnt_model.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "bnt_node_regs.h"
+
+/* REGISTER MAP */
+#define REG_CTRL BNT_CTRL
+#define REG_MODE BNT_MODE
+#define REG_MAC_LO BNT_MAC_LO
+#define REG_MAC_HI BNT_MAC_HI
+#define REG_PORT_CTRL BNT_PORT_CTRL
+#define REG_FILTER_CTRL BNT_FILTER_CTRL
+#define REG_MCAST_LO(n) BNT_MCAST_LO(n)
+#define REG_MCAST_HI(n) BNT_MCAST_HI(n)
+#define REG_QUEUE_FRAME_LIMIT BNT_QUEUE_FRAME_LIMIT
+#define REG_PORT_CELL_LIMIT BNT_PORT_CELL_LIMIT
+#define REG_PRIO_CTRL BNT_PRIO_CTRL
+#define REG_DUP_FORGET BNT_DUP_FORGET
+#define REG_DUP_TICK BNT_DUP_TICK
+#define REG_PORT_CNT(p, k) BNT_PORT_CNT(p, k)
+#define REG_GLOBAL_CNT(k) BNT_GLOBAL_CNT(k)
+
+/* COUNTER INDICES */
+enum {
+  CNT_RX_GOOD,
+  CNT_RX_FCS_ERR,
+  CNT_RX_ERR,
+  CNT_RX_ALIGN_ERR,
+  CNT_RX_RUNT,
+  CNT_RX_OVERSIZE,
+  CNT_RX_TRUNC,
+  CNT_RX_TS_MISMATCH,
+  CNT_RX_LSDU_ERR,
+  CNT_RX_WRONG_LAN,
+  CNT_RX_OWN_DROP,
+  CNT_RX_ADM_DROP,
+  CNT_TX_FRAMES,
+  CNT_TX_UNDERRUN,
+  CNT_TX_TAIL_DROP,
+  CNT_TX_BAD,
+  PORT_COUNTERS
+};
+
+enum { GLB_DUP_FWD_DISCARD, GLB_DUP_DELIV_DISCARD, GLB_MODE_DROP, GLB_UNTAGGED_RX, GLOBAL_COUNTERS };
+
+enum { MODE_DANH = 0, MODE_DANP = 1, MODE_HSR_SAN = 2, MODE_HSR_PRP = 3 };
+
+#define MAX_BYTES 4096
+#define MIN_FRAME 60
+#define WIRE_MAX 2048
+#define C_MAX_LEN 2038
+#define ETYPE_VLAN 0x8100
+#define ETYPE_HSR 0x892F
+#define ETYPE_PRP_SUP 0x88FB
+#define ETYPE_PTP 0x88F7
+#define CORE_MHZ 384
+#define DUP_SLOTS 65536
+#define PROXY_MAX 64
+
+#define BIT_FWD_A 1
+#define BIT_FWD_B 2
+#define BIT_DELIV 4
+
+typedef struct {
+  uint8_t bytes[MAX_BYTES];
+  int len;
+  int bad;
+  int in_port;  // -1 matches any
+  int cls;
+  int queue;    // ingress * 16 + transit * 8 + prio
+  int optional;
+  int lossy;
+  int maybe_bad;
+  int cf_offset;  // -1 without a masked correctionField
+  unsigned id;
+} expect_t;
+
+typedef struct {
+  expect_t *items;
+  int count;
+  int capacity;
+} expect_list_t;
+
+typedef struct {
+  int used;
+  uint64_t sa;
+  unsigned seq;
+  unsigned bits;
+  uint64_t set_tick;
+} dup_entry_t;
+
+typedef struct {
+  int mode;
+  int net_id;
+  int lan_b;
+  uint64_t own_mac;
+  int port_en[BNT_MODEL_PORTS];
+  int speed[2];
+  int promisc;
+  int all_multi;
+  int mcast_valid[4];
+  uint64_t mcast[4];
+  unsigned mac_lo;
+  unsigned mac_hi;
+  unsigned mcast_lo[4];
+  unsigned mcast_hi[4];
+  unsigned queue_limit;
+  unsigned cell_limit;
+  unsigned default_pcp;
+  unsigned forget;
+  unsigned tick;
+} regs_t;
+
+typedef struct {
+  int len;
+  uint64_t da;
+  uint64_t sa;
+  int vlan;
+  int pcp;
+  int tag_offset;  // where an HSR tag sits or would be inserted
+  int hsr;
+  int hsr_path;
+  unsigned hsr_lsdu;
+  unsigned hsr_seq;
+  unsigned etype;
+  int payload_offset;  // first byte after the encapsulated EtherType
+  int decided;         // the frame reached its decision word
+  int cls;
+  int rct;
+  unsigned rct_seq;
+  int rct_lan;
+} parse_t;
+
+static regs_t regs;
+static int link_up[2];
+static int tx_reset[2];
+static unsigned own_seq;
+static dup_entry_t *dup_table;
+static dup_entry_t *dup_saved;
+static uint64_t proxy[PROXY_MAX * 4];
+static int proxy_count;
+static uint32_t port_cnt[BNT_MODEL_PORTS][PORT_COUNTERS];
+static uint32_t glb_cnt[GLOBAL_COUNTERS];
+static int port_dont_care[BNT_MODEL_PORTS][PORT_COUNTERS];
+static int glb_dont_care[GLOBAL_COUNTERS];
+static expect_list_t expects[BNT_MODEL_PORTS];
+
+// Observations that arrived before their prediction: a copy cut short by the node can leave
+// before the testbench has ended the ingress frame.
+typedef struct {
+  uint8_t bytes[MAX_BYTES];
+  int len;
+  int bad;
+  int in_port;
+  int cls;
+  long long time_ps;
+} observed_t;
+
+#define MAX_PENDING 64
+static observed_t pending[BNT_MODEL_PORTS][MAX_PENDING];
+static int pending_count[BNT_MODEL_PORTS];
+
+static void retry_pending(void);
+static int lossy_dropped[BNT_MODEL_PORTS];
+static uint8_t staged[MAX_BYTES];
+static int staged_len;
+static char message[8192];
+static int verbose;
+static int force_optional;
+static int maybe_bad_flag;
+static int prev_mode;
+static unsigned next_id;
+static long long now_ps;
+
+/* HELPERS */
+static void say(const char *format, ...) {
+  va_list args;
+  va_start(args, format);
+  vsnprintf(message, sizeof message, format, args);
+  va_end(args);
+}
+
+static uint64_t get_mac(const uint8_t *bytes) {
+  uint64_t value = 0;
+  for (int i = 0; i < 6; i++) value = (value << 8) | bytes[i];
+  return value;
+}
+
+static unsigned get16(const uint8_t *bytes, int offset) {
+  return ((unsigned)bytes[offset] << 8) | bytes[offset + 1];
+}
+
+static void put16(uint8_t *bytes, int offset, unsigned value) {
+  bytes[offset] = (uint8_t)(value >> 8);
+  bytes[offset + 1] = (uint8_t)value;
+}
+
+static int is_multicast(uint64_t mac) { return (int)((mac >> 40) & 1); }
+
+static uint64_t ticks_at(long long time_ps) {
+  uint64_t cycles = (uint64_t)time_ps * CORE_MHZ / 1000000u;
+  return regs.tick ? cycles / regs.tick : cycles;
+}
+
+static void regs_reset(void) {
+  memset(&regs, 0, sizeof regs);
+  regs.queue_limit = 64;
+  regs.cell_limit = 192;
+  regs.forget = 400;
+  regs.tick = 384000;
+}
+
+static void counters_clear(void) {
+  memset(port_cnt, 0, sizeof port_cnt);
+  memset(glb_cnt, 0, sizeof glb_cnt);
+  memset(port_dont_care, 0, sizeof port_dont_care);
+  memset(glb_dont_care, 0, sizeof glb_dont_care);
+  memset(lossy_dropped, 0, sizeof lossy_dropped);
+}
+
+/* DUPLICATE TABLE */
+static unsigned dup_hash(uint64_t sa, unsigned seq) {
+  uint64_t key = (sa << 16) ^ seq;
+  key ^= key >> 29;
+  key *= 0x9E3779B97F4A7C15ull;
+  key ^= key >> 32;
+  return (unsigned)(key & (DUP_SLOTS - 1));
+}
+
+static dup_entry_t *dup_find(uint64_t sa, unsigned seq, int create) {
+  unsigned slot = dup_hash(sa, seq);
+  for (int probe = 0; probe < DUP_SLOTS; probe++) {
+    dup_entry_t *entry = &dup_table[(slot + probe) & (DUP_SLOTS - 1)];
+    if (!entry->used) {
+      if (!create) return NULL;
+      entry->used = 1;
+      entry->sa = sa;
+      entry->seq = seq;
+      entry->bits = 0;
+      entry->set_tick = 0;
+      return entry;
+    }
+    if (entry->sa == sa && entry->seq == seq) return entry;
+  }
+  fprintf(stderr, "bnt_model: duplicate table full\n");
+  exit(2);
+}
+
+// Ages within a tick of the forget time are undecided, because the tick phase is not modelled.
+static int dup_live_bits(dup_entry_t *entry, uint64_t tick, int *unsure) {
+  if (entry == NULL || entry->bits == 0) return 0;
+  uint64_t age = tick - entry->set_tick;
+  if (age + 1 < regs.forget) return (int)entry->bits;
+  if (age > regs.forget + 1) return 0;
+  *unsure = 1;
+  return (int)entry->bits;
+}
+
+// Test-and-set: returns the old bits of the mask.
+static unsigned dup_test_set(uint64_t sa, unsigned seq, unsigned mask, long long time_ps, int *unsure) {
+  uint64_t tick = ticks_at(time_ps);
+  dup_entry_t *entry = dup_find(sa, seq, 1);
+  unsigned old = (unsigned)dup_live_bits(entry, tick, unsure);
+  entry->bits = old | mask;
+  entry->set_tick = tick;
+  return old & mask;
+}
+
+static void dup_flush(void) {
+  memset(dup_table, 0, sizeof(dup_entry_t) * DUP_SLOTS);
+  proxy_count = 0;
+}
+
+static int proxy_has(uint64_t mac) {
+  for (int i = 0; i < proxy_count; i++)
+    if (proxy[i] == mac) return 1;
+  return 0;
+}
+
+static void proxy_learn(uint64_t mac) {
+  if (!proxy_has(mac) && proxy_count < PROXY_MAX) proxy[proxy_count++] = mac;
+}
+
+/* PARSER */
+static int classify(const uint8_t *bytes, const parse_t *parse) {
+  if (!parse->decided) return BNT_CLS_RUNT;
+  if (parse->etype == ETYPE_PTP) {
+    unsigned type = bytes[parse->payload_offset] & 0xF;
+    if (type == 0 || type == 1) return BNT_CLS_PTP_EVENT;
+    if (type == 2 || type == 3 || type == 0xA) return BNT_CLS_PDELAY;
+    return BNT_CLS_PTP_GENERAL;
+  }
+  if ((parse->da >> 4) == (0x0180C2000000ull >> 4)) return BNT_CLS_LINK_LOCAL;
+  if (parse->etype == ETYPE_PRP_SUP && (parse->da >> 8) == (0x01154E000100ull >> 8))
+    return BNT_CLS_SUPERVISION;
+  return BNT_CLS_PLAIN;
+}
+
+static void parse_frame(const uint8_t *bytes, int len, parse_t *parse) {
+  memset(parse, 0, sizeof *parse);
+  parse->len = len;
+  if (len < 14) {
+    parse->cls = BNT_CLS_RUNT;
+    return;
+  }
+  parse->da = get_mac(bytes);
+  parse->sa = get_mac(bytes + 6);
+  int offset = 12;
+  if (get16(bytes, offset) == ETYPE_VLAN && len >= 18) {
+    parse->vlan = 1;
+    parse->pcp = bytes[14] >> 5;
+    offset = 16;
+  }
+  parse->tag_offset = offset;
+  if (len >= offset + 2 && get16(bytes, offset) == ETYPE_HSR) {
+    parse->hsr = 1;
+    if (len >= offset + 8) {
+      parse->hsr_path = bytes[offset + 2] >> 4;
+      parse->hsr_lsdu = ((bytes[offset + 2] & 0xFu) << 8) | bytes[offset + 3];
+      parse->hsr_seq = get16(bytes, offset + 4);
+    }
+    offset += 6;
+  }
+  if (len >= offset + 2) {
+    parse->etype = get16(bytes, offset);
+    parse->payload_offset = offset + 2;
+    parse->decided = 1;
+    if (parse->etype == ETYPE_PTP && len < parse->payload_offset + 8) parse->decided = 0;
+  }
+  parse->cls = classify(bytes, parse);
+
+  if (len >= 14 + 6) {
+    unsigned lsdu_field = get16(bytes, len - 4);
+    unsigned expected = (unsigned)(len - 14 - (parse->vlan ? 4 : 0));
+    if (get16(bytes, len - 2) == ETYPE_PRP_SUP && (lsdu_field & 0xFFFu) == expected) {
+      parse->rct = 1;
+      parse->rct_seq = get16(bytes, len - 6);
+      parse->rct_lan = (int)(lsdu_field >> 12);
+    }
+  }
+}
+
+static unsigned frame_prio(const parse_t *parse) {
+  if (parse->cls == BNT_CLS_PTP_EVENT || parse->cls == BNT_CLS_PTP_GENERAL ||
+      parse->cls == BNT_CLS_PDELAY || parse->cls == BNT_CLS_SUPERVISION)
+    return 7;
+  return parse->vlan ? (unsigned)parse->pcp : regs.default_pcp;
+}
+
+static int addressed(uint64_t da) {
+  if (regs.promisc) return 1;
+  if (da == regs.own_mac) return 1;
+  if (da == 0xFFFFFFFFFFFFull) return 1;
+  if (is_multicast(da)) {
+    if (regs.all_multi) return 1;
+    for (int i = 0; i < 4; i++)
+      if (regs.mcast_valid[i] && regs.mcast[i] == da) return 1;
+  }
+  return 0;
+}
+
+/* FRAME EDITS */
+static int pad_to_min(uint8_t *bytes, int len) {
+  while (len < MIN_FRAME) bytes[len++] = 0;
+  return len;
+}
+
+static int remove_tag(uint8_t *bytes, int len, int offset) {
+  memmove(bytes + offset, bytes + offset + 6, (size_t)(len - offset - 6));
+  return pad_to_min(bytes, len - 6);
+}
+
+static int insert_tag(uint8_t *bytes, int len, int offset, int vlan, int path, unsigned seq) {
+  memmove(bytes + offset + 6, bytes + offset, (size_t)(len - offset));
+  len += 6;
+  unsigned lsdu = (unsigned)(len - 14 - (vlan ? 4 : 0));
+  bytes[offset] = 0x89;
+  bytes[offset + 1] = 0x2F;
+  bytes[offset + 2] = (uint8_t)((path << 4) | ((lsdu >> 8) & 0xF));
+  bytes[offset + 3] = (uint8_t)lsdu;
+  put16(bytes, offset + 4, seq);
+  return len;
+}
+
+static int append_rct(uint8_t *bytes, int len, int vlan, int lan, unsigned seq) {
+  len = pad_to_min(bytes, len);
+  unsigned lsdu = (unsigned)(len + 6 - 14 - (vlan ? 4 : 0));
+  put16(bytes, len, seq);
+  put16(bytes, len + 2, ((unsigned)lan << 12) | (lsdu & 0xFFF));
+  put16(bytes, len + 4, ETYPE_PRP_SUP);
+  return len + 6;
+}
+
+static int remove_rct(uint8_t *bytes, int len) { return pad_to_min(bytes, len - 6); }
+
+// The correctionField of an event message is rewritten in flight, so it is left out of the compare.
+static int cf_offset_of(const uint8_t *bytes, int len) {
+  parse_t parse;
+  parse_frame(bytes, len, &parse);
+  if (parse.decided && (parse.cls == BNT_CLS_PTP_EVENT || parse.cls == BNT_CLS_PDELAY))
+    return parse.payload_offset + 8;
+  return -1;
+}
+
+/* EXPECTATIONS */
+static void expect_push(int port, const uint8_t *bytes, int len, int bad, int in_port, int cls,
+                        int ingress, int transit, unsigned prio, int optional, int lossy) {
+  expect_list_t *list = &expects[port];
+  if (list->count == list->capacity) {
+    list->capacity = list->capacity ? list->capacity * 2 : 64;
+    list->items = (expect_t *)realloc(list->items, sizeof(expect_t) * (size_t)list->capacity);
+  }
+  expect_t *item = &list->items[list->count++];
+  memcpy(item->bytes, bytes, (size_t)len);
+  item->len = len;
+  item->bad = bad;
+  item->in_port = in_port;
+  item->cls = cls;
+  item->queue = ingress * 16 + transit * 8 + (int)prio;
+  item->optional = optional || force_optional;
+  item->lossy = lossy;
+  item->maybe_bad = maybe_bad_flag;
+  item->cf_offset = cf_offset_of(bytes, len);
+  item->id = next_id++;
+  if (verbose)
+    printf("bnt_model: expect port %d entry %u len %d bad %d queue %d%s%s\n", port, item->id, len,
+           bad, item->queue, item->optional ? " optional" : "", lossy ? " lossy" : "");
+}
+
+static void expect_remove(int port, int index) {
+  expect_list_t *list = &expects[port];
+  memmove(&list->items[index], &list->items[index + 1],
+          sizeof(expect_t) * (size_t)(list->count - index - 1));
+  list->count--;
+}
+
+static int frame_matches(const expect_t *item, int port, int len, int bad, int in_port, int cls) {
+  if (bad != item->bad && !(bad && item->maybe_bad)) return 0;
+  if (port == BNT_MODEL_PORT_C) {
+    if (item->in_port >= 0 && in_port != item->in_port) return 0;
+    if (cls != item->cls) return 0;
+  }
+  if (bad) {
+    if (len > item->len) return 0;
+  } else if (len != item->len) {
+    return 0;
+  }
+  for (int i = 0; i < len; i++) {
+    if (item->cf_offset >= 0 && i >= item->cf_offset && i < item->cf_offset + 8) continue;
+    if (staged[i] != item->bytes[i]) return 0;
+  }
+  return 1;
+}
+
+/* INGRESS */
+typedef struct {
+  int port;
+  int good;
+  int status;
+  int flags;
+  long long time_ps;
+  uint8_t *bytes;
+  parse_t parse;
+} ingress_t;
+
+static int egress_usable(int port) {
+  if (!regs.port_en[port]) return 0;
+  if (port < 2 && !link_up[port]) return 0;
+  return 1;
+}
+
+static void deliver(const ingress_t *in, const uint8_t *bytes, int len, int optional) {
+  if (!egress_usable(BNT_MODEL_PORT_C)) return;
+  int lossy = (in->flags & BNT_MODEL_FL_LOSSY) != 0;
+  int in_port = (in->flags & BNT_MODEL_FL_ANY_INPORT) ? -1 : in->port;
+  int ingress = (in->flags & BNT_MODEL_FL_ANY_INPORT) ? 0 : in->port;
+  expect_push(BNT_MODEL_PORT_C, bytes, len, 0, in_port, in->parse.cls, ingress, 0,
+              frame_prio(&in->parse), optional, lossy);
+}
+
+static void ring_copy(const ingress_t *in, int egress, const uint8_t *bytes, int len, int bad,
+                      int transit, int optional) {
+  int lossy = (in->flags & BNT_MODEL_FL_LOSSY) != 0 || tx_reset[egress];
+  expect_push(egress, bytes, len, bad, in->port, in->parse.cls, in->port, transit,
+              frame_prio(&in->parse), optional, lossy);
+}
+
+static void ring_in_hsr(ingress_t *in) {
+  parse_t *parse = &in->parse;
+  int mode = regs.mode;
+  int other = in->port == BNT_MODEL_PORT_A ? BNT_MODEL_PORT_B : BNT_MODEL_PORT_A;
+  unsigned other_bit = other == BNT_MODEL_PORT_A ? BIT_FWD_A : BIT_FWD_B;
+  int unsure = 0;
+
+  if (!parse->hsr) {
+    if (parse->decided) glb_cnt[GLB_UNTAGGED_RX]++;
+    else glb_dont_care[GLB_UNTAGGED_RX] = 1;
+    if (!in->good) glb_dont_care[GLB_UNTAGGED_RX] = 1;
+    if (in->good && addressed(parse->da) && parse->cls != BNT_CLS_PDELAY)
+      deliver(in, in->bytes, parse->len, 0);
+    return;
+  }
+
+  int lsdu_ok = parse->len >= parse->tag_offset + 8 &&
+                parse->hsr_lsdu == (unsigned)(parse->len - 14 - (parse->vlan ? 4 : 0));
+  if (!lsdu_ok && parse->decided) {
+    port_cnt[in->port][CNT_RX_LSDU_ERR]++;
+    if (in->status) port_dont_care[in->port][CNT_RX_LSDU_ERR] = 1;
+  }
+  int good = in->good && lsdu_ok;
+
+  if (parse->sa == regs.own_mac || (mode == MODE_HSR_SAN && proxy_has(parse->sa))) {
+    port_cnt[in->port][CNT_RX_OWN_DROP]++;
+    return;
+  }
+
+  // Forward to the other ring port
+  int sole = parse->da == regs.own_mac ||
+             (mode == MODE_HSR_SAN && !is_multicast(parse->da) && proxy_has(parse->da));
+  int forward = !sole && parse->cls != BNT_CLS_LINK_LOCAL && parse->cls != BNT_CLS_PDELAY &&
+                egress_usable(other) && parse->decided;
+  if (forward) {
+    int cut = regs.speed[0] == regs.speed[1];
+    int cut_unknown = (in->flags & BNT_MODEL_FL_CUT_UNKNOWN) != 0;
+    if (good) {
+      unsigned old = dup_test_set(parse->sa, parse->hsr_seq, other_bit, in->time_ps, &unsure);
+      if (unsure) {
+        ring_copy(in, other, in->bytes, parse->len, 0, 1, 1);
+        glb_dont_care[GLB_DUP_FWD_DISCARD] = 1;
+      } else if (old) {
+        glb_cnt[GLB_DUP_FWD_DISCARD]++;
+      } else {
+        ring_copy(in, other, in->bytes, parse->len, 0, 1, 0);
+      }
+    } else if (cut) {
+      dup_entry_t *entry = dup_find(parse->sa, parse->hsr_seq, 0);
+      int live = dup_live_bits(entry, ticks_at(in->time_ps), &unsure);
+      if (cut_unknown || unsure) {
+        ring_copy(in, other, in->bytes, parse->len, 1, 1, 1);
+        glb_dont_care[GLB_DUP_FWD_DISCARD] = 1;
+      } else if (live & (int)other_bit) {
+        glb_cnt[GLB_DUP_FWD_DISCARD]++;
+      } else {
+        ring_copy(in, other, in->bytes, parse->len, 1, 1, 0);
+      }
+    }
+  }
+
+  // Deliver to the interlink
+  if (!good || !addressed(parse->da) || parse->cls == BNT_CLS_PDELAY) return;
+  if (mode == MODE_HSR_PRP && (parse->hsr_path >> 1) == regs.net_id) return;
+  if (!egress_usable(BNT_MODEL_PORT_C)) return;
+  unsure = 0;
+  unsigned old = dup_test_set(parse->sa, parse->hsr_seq, BIT_DELIV, in->time_ps, &unsure);
+  if (old && !unsure) {
+    glb_cnt[GLB_DUP_DELIV_DISCARD]++;
+    return;
+  }
+  if (unsure) glb_dont_care[GLB_DUP_DELIV_DISCARD] = 1;
+  uint8_t out[MAX_BYTES];
+  memcpy(out, in->bytes, (size_t)parse->len);
+  int len = remove_tag(out, parse->len, parse->tag_offset);
+  if (mode == MODE_HSR_PRP)
+    len = append_rct(out, len, parse->vlan, regs.lan_b ? 0xB : 0xA, parse->hsr_seq);
+  deliver(in, out, len, unsure);
+}
+
+static void ring_in_prp(ingress_t *in) {
+  parse_t *parse = &in->parse;
+  int unsure = 0;
+  if (parse->sa == regs.own_mac) {
+    port_cnt[in->port][CNT_RX_OWN_DROP]++;
+    return;
+  }
+  int port_lan = in->port == BNT_MODEL_PORT_A ? 0xA : 0xB;
+  if (parse->rct && parse->rct_lan != port_lan) {
+    port_cnt[in->port][CNT_RX_WRONG_LAN]++;
+    if (!in->good) port_dont_care[in->port][CNT_RX_WRONG_LAN] = 1;
+  }
+  if (!in->good || !addressed(parse->da) || parse->cls == BNT_CLS_PDELAY) return;
+  if (!egress_usable(BNT_MODEL_PORT_C)) return;
+  if (parse->rct && parse->rct_lan == port_lan) {
+    unsigned old = dup_test_set(parse->sa, parse->rct_seq, BIT_DELIV, in->time_ps, &unsure);
+    if (old && !unsure) {
+      glb_cnt[GLB_DUP_DELIV_DISCARD]++;
+      return;
+    }
+    if (unsure) glb_dont_care[GLB_DUP_DELIV_DISCARD] = 1;
+    uint8_t out[MAX_BYTES];
+    memcpy(out, in->bytes, (size_t)parse->len);
+    deliver(in, out, remove_rct(out, parse->len), unsure);
+    return;
+  }
+  deliver(in, in->bytes, parse->len, 0);
+}
+
+static void interlink_in(ingress_t *in) {
+  parse_t *parse = &in->parse;
+  int mode = regs.mode;
+  uint8_t out[MAX_BYTES];
+  int unsure = 0;
+
+  if (mode == MODE_DANP) {
+    unsigned seq = own_seq++ & 0xFFFF;
+    dup_test_set(parse->sa, seq, BIT_DELIV | BIT_FWD_A | BIT_FWD_B, in->time_ps, &unsure);
+    for (int egress = 0; egress < 2; egress++) {
+      if (!egress_usable(egress)) continue;
+      memcpy(out, in->bytes, (size_t)parse->len);
+      int len = append_rct(out, parse->len, parse->vlan, egress == 0 ? 0xA : 0xB, seq);
+      ring_copy(in, egress, out, len, 0, 0, 0);
+    }
+    return;
+  }
+
+  if (mode == MODE_HSR_SAN) proxy_learn(parse->sa);
+
+  if (mode == MODE_HSR_PRP && parse->rct) {
+    unsigned seq = parse->rct_seq;
+    int path = (regs.net_id << 1) | regs.lan_b;
+    memcpy(out, in->bytes, (size_t)parse->len);
+    int len = remove_rct(out, parse->len);
+    len = insert_tag(out, len, parse->tag_offset, parse->vlan, path, seq);
+    for (int egress = 0; egress < 2; egress++) {
+      if (!egress_usable(egress)) continue;
+      unsigned bit = egress == 0 ? BIT_FWD_A : BIT_FWD_B;
+      unsure = 0;
+      unsigned old = dup_test_set(parse->sa, seq, bit, in->time_ps, &unsure);
+      if (!old || unsure) ring_copy(in, egress, out, len, 0, 0, unsure);
+      // Whether a suppressed injection counts as a forwarding discard is not specified
+      if (old) glb_dont_care[GLB_DUP_FWD_DISCARD] = 1;
+    }
+    return;
+  }
+
+  unsigned seq = own_seq++ & 0xFFFF;
+  dup_test_set(parse->sa, seq, BIT_DELIV | BIT_FWD_A | BIT_FWD_B, in->time_ps, &unsure);
+  memcpy(out, in->bytes, (size_t)parse->len);
+  int len = insert_tag(out, parse->len, parse->tag_offset, parse->vlan, 0, seq);
+  for (int egress = 0; egress < 2; egress++)
+    if (egress_usable(egress)) ring_copy(in, egress, out, len, 0, 0, 0);
+}
+
+static void ring_in(ingress_t *in) {
+  if (regs.mode == MODE_DANP) ring_in_prp(in);
+  else ring_in_hsr(in);
+}
+
+/* DPI ENTRY POINTS */
+void bnt_model_init(int level) {
+  verbose = level;
+  if (dup_table == NULL) dup_table = (dup_entry_t *)calloc(DUP_SLOTS, sizeof(dup_entry_t));
+  for (int port = 0; port < BNT_MODEL_PORTS; port++) {
+    expects[port].count = 0;
+    pending_count[port] = 0;
+  }
+  link_up[0] = link_up[1] = 0;
+  tx_reset[0] = tx_reset[1] = 0;
+  bnt_model_core_reset();
+}
+
+void bnt_model_flush_expect(void) {
+  for (int port = 0; port < BNT_MODEL_PORTS; port++) {
+    expects[port].count = 0;
+    pending_count[port] = 0;
+  }
+}
+
+void bnt_model_core_reset(void) {
+  regs_reset();
+  own_seq = 0;
+  dup_flush();
+  counters_clear();
+}
+
+void bnt_model_reg_write(int addr, int data, int strb) {
+  unsigned value = (unsigned)data;
+  unsigned mask = 0;
+  for (int i = 0; i < 4; i++)
+    if (strb & (1 << i)) mask |= 0xFFu << (8 * i);
+  unsigned a = (unsigned)addr;
+
+  if (a == REG_CTRL) {
+    if ((value & mask) & 1) counters_clear();
+  } else if (a == REG_MODE) {
+    unsigned old = (unsigned)(regs.mode | (regs.net_id << 4) | (regs.lan_b << 8));
+    value = (old & ~mask) | (value & mask);
+    regs.mode = (int)(value & 3);
+    regs.net_id = (int)((value >> 4) & 7);
+    regs.lan_b = (int)((value >> 8) & 1);
+    prev_mode = (int)(old & 3);
+    dup_flush();
+  } else if (a == REG_MAC_LO) {
+    regs.mac_lo = (regs.mac_lo & ~mask) | (value & mask);
+  } else if (a == REG_MAC_HI) {
+    regs.mac_hi = (regs.mac_hi & ~mask) | (value & mask);
+  } else if (a == REG_PORT_CTRL) {
+    unsigned old = (unsigned)(regs.port_en[0] | (regs.port_en[1] << 1) | (regs.port_en[2] << 2) |
+                              (regs.speed[0] << 4) | (regs.speed[1] << 6));
+    value = (old & ~mask) | (value & mask);
+    for (int i = 0; i < 3; i++) regs.port_en[i] = (int)((value >> i) & 1);
+    regs.speed[0] = (int)((value >> 4) & 3);
+    regs.speed[1] = (int)((value >> 6) & 3);
+  } else if (a == REG_FILTER_CTRL) {
+    unsigned old = (unsigned)(regs.promisc | (regs.all_multi << 1));
+    value = (old & ~mask) | (value & mask);
+    regs.promisc = (int)(value & 1);
+    regs.all_multi = (int)((value >> 1) & 1);
+  } else if (a == REG_QUEUE_FRAME_LIMIT) {
+    regs.queue_limit = ((regs.queue_limit & ~mask) | (value & mask)) & 0x3FF;
+  } else if (a == REG_PORT_CELL_LIMIT) {
+    regs.cell_limit = ((regs.cell_limit & ~mask) | (value & mask)) & 0x3FF;
+  } else if (a == REG_PRIO_CTRL) {
+    regs.default_pcp = ((regs.default_pcp & ~mask) | (value & mask)) & 7;
+  } else if (a == REG_DUP_FORGET) {
+    regs.forget = ((regs.forget & ~mask) | (value & mask)) & 0x3FF;
+  } else if (a == REG_DUP_TICK) {
+    regs.tick = ((regs.tick & ~mask) | (value & mask)) & 0xFFFFFF;
+  } else {
+    for (int n = 0; n < 4; n++) {
+      if (a == REG_MCAST_LO(n)) regs.mcast_lo[n] = (regs.mcast_lo[n] & ~mask) | (value & mask);
+      if (a == REG_MCAST_HI(n)) regs.mcast_hi[n] = (regs.mcast_hi[n] & ~mask) | (value & mask);
+    }
+  }
+
+  regs.own_mac = ((uint64_t)(regs.mac_hi & 0xFFFF) << 32) | regs.mac_lo;
+  for (int n = 0; n < 4; n++) {
+    regs.mcast[n] = ((uint64_t)(regs.mcast_hi[n] & 0xFFFF) << 32) | regs.mcast_lo[n];
+    regs.mcast_valid[n] = (int)(regs.mcast_hi[n] >> 31);
+  }
+}
+
+void bnt_model_link(int port, int up) {
+  if (port >= 0 && port < 2) link_up[port] = up;
+}
+
+void bnt_model_tx_reset(int port, int in_reset) {
+  if (port >= 0 && port < 2) tx_reset[port] = in_reset;
+}
+
+void bnt_model_byte_clear(void) { staged_len = 0; }
+
+void bnt_model_byte_push(int value) {
+  if (staged_len < MAX_BYTES) staged[staged_len++] = (uint8_t)value;
+}
+
+int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
+  ingress_t in;
+  uint8_t bytes[MAX_BYTES];
+  memcpy(bytes, staged, (size_t)staged_len);
+  in.port = port;
+  in.status = status;
+  in.flags = flags;
+  in.time_ps = time_ps;
+  in.bytes = bytes;
+  now_ps = time_ps;
+  parse_frame(bytes, staged_len, &in.parse);
+
+  if (!regs.port_en[port]) return 0;
+
+  // Receive counters, the first that applies
+  int len = staged_len;
+  int runt = port == BNT_MODEL_PORT_C ? len < MIN_FRAME : len + 4 < 64;
+  int oversize = port == BNT_MODEL_PORT_C ? len > C_MAX_LEN : len + 4 > WIRE_MAX;
+  int counter = CNT_RX_GOOD;
+  if (status & BNT_MODEL_ST_TRUNC) counter = CNT_RX_TRUNC;
+  else if (oversize) counter = CNT_RX_OVERSIZE;
+  else if (runt) counter = CNT_RX_RUNT;
+  else if (status & BNT_MODEL_ST_ALIGN) counter = CNT_RX_ALIGN_ERR;
+  else if (status & BNT_MODEL_ST_RXER) counter = CNT_RX_ERR;
+  else if (status & BNT_MODEL_ST_FCS) counter = CNT_RX_FCS_ERR;
+  port_cnt[port][counter]++;
+  in.good = counter == CNT_RX_GOOD;
+
+  maybe_bad_flag = (flags & BNT_MODEL_FL_MAYBE_BAD) != 0;
+  if (flags & BNT_MODEL_FL_MODE_UNSURE) {
+    // Decided near a mode write: dropped whole, or handled under either mode, so every copy of
+    // both outcomes is optional and the counters are not pinned.
+    glb_dont_care[GLB_MODE_DROP] = 1;
+    glb_dont_care[GLB_DUP_FWD_DISCARD] = 1;
+    glb_dont_care[GLB_DUP_DELIV_DISCARD] = 1;
+    glb_dont_care[GLB_UNTAGGED_RX] = 1;
+    for (int k = CNT_RX_TS_MISMATCH; k < PORT_COUNTERS; k++) port_dont_care[port][k] = 1;
+    for (int k = CNT_TX_FRAMES; k < PORT_COUNTERS; k++)
+      for (int p = 0; p < BNT_MODEL_PORTS; p++) port_dont_care[p][k] = 1;
+    if (port == BNT_MODEL_PORT_C) return 0;
+    int mode = regs.mode;
+    if (verbose)
+      printf("bnt_model: port %d frame of %d bytes near a mode write, modes %d and %d\n", port,
+             staged_len, prev_mode, mode);
+    // Each outcome starts from the same duplicate table
+    if (dup_saved == NULL) dup_saved = (dup_entry_t *)calloc(DUP_SLOTS, sizeof(dup_entry_t));
+    memcpy(dup_saved, dup_table, sizeof(dup_entry_t) * DUP_SLOTS);
+    force_optional = 1;
+    regs.mode = prev_mode;
+    ring_in(&in);
+    memcpy(dup_table, dup_saved, sizeof(dup_entry_t) * DUP_SLOTS);
+    regs.mode = mode;
+    ring_in(&in);
+    force_optional = 0;
+    retry_pending();
+    return 0;
+  }
+
+  if (port == BNT_MODEL_PORT_C) {
+    if (in.good) interlink_in(&in);
+    retry_pending();
+    return 0;
+  }
+  ring_in(&in);
+  retry_pending();
+  return 0;
+}
+
+// Matches the staged frame against the entries each queue offers: its head, and behind optional
+// heads the next entry as well. Returns 1 on a match.
+static int try_match(int port, int bad, int in_port, int cls) {
+  expect_list_t *list = &expects[port];
+  int blocked[64];
+  memset(blocked, 0, sizeof blocked);
+  for (int i = 0; i < list->count; i++) {
+    expect_t *item = &list->items[i];
+    int queue = item->queue & 63;
+    if (blocked[queue]) continue;
+    if (frame_matches(item, port, staged_len, bad, in_port, cls)) {
+      // Earlier optional entries of this queue were skipped: they were dropped.
+      for (int j = i - 1; j >= 0; j--) {
+        if ((list->items[j].queue & 63) != queue) continue;
+        if (list->items[j].lossy) lossy_dropped[port]++;
+        if (verbose)
+          printf("bnt_model: port %d skips entry %u of %d bytes\n", port, list->items[j].id,
+                 list->items[j].len);
+        expect_remove(port, j);
+        i--;
+      }
+      if (verbose)
+        printf("bnt_model: port %d matches entry %u of %d bytes\n", port, list->items[i].id,
+               list->items[i].len);
+      expect_remove(port, i);
+      return 1;
+    }
+    if (!item->optional && !item->lossy) blocked[queue] = 1;
+  }
+  return 0;
+}
+
+static void describe_mismatch(int port, int len, int bad, int in_port, int cls) {
+  expect_list_t *list = &expects[port];
+  char heads[4096];
+  int used = 0;
+  int seen_queue[64];
+  memset(seen_queue, 0, sizeof seen_queue);
+  heads[0] = 0;
+  for (int i = 0; i < list->count && used < 3800; i++) {
+    expect_t *item = &list->items[i];
+    int queue = item->queue & 63;
+    if (seen_queue[queue]) continue;
+    seen_queue[queue] = 1;
+    int first = -1;
+    for (int k = 0; k < len && k < item->len; k++)
+      if (staged[k] != item->bytes[k]) {
+        first = k;
+        break;
+      }
+    used += snprintf(heads + used, sizeof heads - (size_t)used,
+                     " [queue %d len %d bad %d in %d cls %d first diff %d]", queue, item->len,
+                     item->bad, item->in_port, item->cls, first);
+  }
+  say("port %d: unexpected frame len %d bad %d in_port %d cls %d; queue heads:%s", port, len,
+      bad, in_port, cls, list->count ? heads : " none");
+}
+
+// A head whose bytes match but whose bad flag does not is consumed with the error, so that one
+// wrong frame does not block its queue for every later one.
+static int consume_flag_mismatch(int port, int bad) {
+  expect_list_t *list = &expects[port];
+  int seen_queue[64];
+  memset(seen_queue, 0, sizeof seen_queue);
+  for (int i = 0; i < list->count; i++) {
+    expect_t *item = &list->items[i];
+    int queue = item->queue & 63;
+    if (seen_queue[queue]) continue;
+    seen_queue[queue] = 1;
+    if (item->bad == bad) continue;
+    int len = staged_len < item->len ? staged_len : item->len;
+    if (!item->bad && staged_len != item->len) continue;
+    if (memcmp(staged, item->bytes, (size_t)len) != 0) continue;
+    expect_remove(port, i);
+    return 1;
+  }
+  return 0;
+}
+
+int bnt_model_observe(int port, int bad, int in_port, int cls, long long time_ps) {
+  now_ps = time_ps;
+  port_cnt[port][CNT_TX_FRAMES]++;
+  if (bad) port_cnt[port][CNT_TX_BAD]++;
+  if (try_match(port, bad, in_port, cls)) return 0;
+
+  if (consume_flag_mismatch(port, bad)) {
+    say("port %d: frame of %d bytes left %s but must leave %s", port, staged_len,
+        bad ? "bad" : "good", bad ? "good" : "bad");
+    return 1;
+  }
+
+  if (pending_count[port] < MAX_PENDING) {
+    observed_t *item = &pending[port][pending_count[port]++];
+    memcpy(item->bytes, staged, (size_t)staged_len);
+    item->len = staged_len;
+    item->bad = bad;
+    item->in_port = in_port;
+    item->cls = cls;
+    item->time_ps = time_ps;
+    if (verbose) printf("bnt_model: port %d frame of %d bytes held for a later prediction\n", port,
+                        staged_len);
+    return 0;
+  }
+  describe_mismatch(port, staged_len, bad, in_port, cls);
+  return 1;
+}
+
+static void retry_pending(void) {
+  uint8_t saved[MAX_BYTES];
+  int saved_len = staged_len;
+  memcpy(saved, staged, (size_t)staged_len);
+  for (int port = 0; port < BNT_MODEL_PORTS; port++) {
+    int kept = 0;
+    for (int i = 0; i < pending_count[port]; i++) {
+      observed_t *item = &pending[port][i];
+      memcpy(staged, item->bytes, (size_t)item->len);
+      staged_len = item->len;
+      if (!try_match(port, item->bad, item->in_port, item->cls)) pending[port][kept++] = *item;
+    }
+    pending_count[port] = kept;
+  }
+  memcpy(staged, saved, (size_t)saved_len);
+  staged_len = saved_len;
+}
+
+// Observations still without a prediction are errors; each call reports and drops the oldest.
+int bnt_model_unmatched(int port) {
+  if (pending_count[port] == 0) return 0;
+  observed_t *item = &pending[port][0];
+  memcpy(staged, item->bytes, (size_t)item->len);
+  staged_len = item->len;
+  describe_mismatch(port, item->len, item->bad, item->in_port, item->cls);
+  size_t used = strlen(message);
+  snprintf(message + used, sizeof message - used, " (seen at %lld ps)", item->time_ps);
+  memmove(&pending[port][0], &pending[port][1], sizeof(observed_t) * (size_t)(pending_count[port] - 1));
+  pending_count[port]--;
+  return 1;
+}
+
+// Lists the predictions still waiting on one port
+void bnt_model_dump(int port) {
+  expect_list_t *list = &expects[port];
+  for (int i = 0; i < list->count; i++) {
+    expect_t *item = &list->items[i];
+    parse_t parse;
+    parse_frame(item->bytes, item->len, &parse);
+    printf("bnt_model: port %d waits for len %d bad %d queue %d%s%s sa %012llx seq %u id %02x%02x\n",
+           port, item->len, item->bad, item->queue, item->optional ? " optional" : "",
+           item->lossy ? " lossy" : "", (unsigned long long)parse.sa, parse.hsr_seq,
+           item->len > 47 ? item->bytes[46] : 0, item->len > 47 ? item->bytes[47] : 0);
+  }
+}
+
+const char *bnt_model_message(void) { return message; }
+
+int bnt_model_outstanding(int port) {
+  int count = 0;
+  for (int i = 0; i < expects[port].count; i++)
+    if (!expects[port].items[i].optional && !expects[port].items[i].lossy) count++;
+  return count;
+}
+
+int bnt_model_drop_optional(int port) {
+  expect_list_t *list = &expects[port];
+  int kept = 0;
+  for (int i = 0; i < list->count; i++) {
+    expect_t *item = &list->items[i];
+    if (item->optional || item->lossy) {
+      if (item->lossy) lossy_dropped[port]++;
+      continue;
+    }
+    list->items[kept++] = *item;
+  }
+  list->count = kept;
+  return kept;
+}
+
+int bnt_model_lossy_dropped(int port) { return lossy_dropped[port]; }
+
+uint32_t bnt_model_counter(int addr) {
+  for (int port = 0; port < BNT_MODEL_PORTS; port++)
+    for (int k = 0; k < PORT_COUNTERS; k++)
+      if ((unsigned)addr == REG_PORT_CNT(port, k)) {
+        if (port_dont_care[port][k]) return BNT_MODEL_DONT_CARE;
+        if (k == CNT_TX_TAIL_DROP) return (uint32_t)lossy_dropped[port];
+        return port_cnt[port][k];
+      }
+  for (int k = 0; k < GLOBAL_COUNTERS; k++)
+    if ((unsigned)addr == REG_GLOBAL_CNT(k))
+      return glb_dont_care[k] ? BNT_MODEL_DONT_CARE : glb_cnt[k];
+  return BNT_MODEL_DONT_CARE;
+}
+
+void bnt_model_dont_care(int addr) {
+  for (int port = 0; port < BNT_MODEL_PORTS; port++)
+    for (int k = 0; k < PORT_COUNTERS; k++)
+      if ((unsigned)addr == REG_PORT_CNT(port, k)) port_dont_care[port][k] = 1;
+  for (int k = 0; k < GLOBAL_COUNTERS; k++)
+    if ((unsigned)addr == REG_GLOBAL_CNT(k)) glb_dont_care[k] = 1;
+}

@@ -1,0 +1,8 @@
+dv/tb/tb_if.sv
+dv/tb/tb_pkg.sv
+dv/tb/tb_env.sv
++incdir+dv/tests/cases
+dv/tests/cases/tb_tests_pkg.sv
+dv/tb/tb_node.sv
+dv/tb/tb_ring_node.sv
+dv/tb/tb_ring.sv

@@ -1,0 +1,367 @@
+`timescale 1ps / 1ps
+
+package tb_env_pkg;
+
+  import tb_pkg::*;
+
+  class tb_env;
+    virtual tb_core_if core;
+    virtual tb_gmii_if gmii[2];
+    tb_scoreboard scoreboard;
+    tb_phy phy[2];
+    tb_axis_src source;
+    tb_axis_sink sink;
+    tb_axil axil;
+    string name;
+    int reboot_cycles;
+    bit [47:0] own_mac = 48'h0200_00AA_0001;
+    longint core_release_ps;
+
+    function new(string name, virtual tb_core_if core, virtual tb_gmii_if gmii_a,
+                 virtual tb_gmii_if gmii_b, virtual tb_axis_if #(2) s_axis,
+                 virtual tb_axis_if #(56) m_axis, virtual tb_axil_if axil_if, int reboot_cycles);
+      string prefix;
+      string out_dir;
+      prefix = name;
+      if ($value$plusargs("out_dir=%s", out_dir)) prefix = {out_dir, "/", name};
+      this.name = name;
+      this.core = core;
+      this.reboot_cycles = reboot_cycles;
+      gmii[0] = gmii_a;
+      gmii[1] = gmii_b;
+      scoreboard = new();
+      phy[0] = new(gmii_a, PORT_A, scoreboard, {prefix, "_a"});
+      phy[1] = new(gmii_b, PORT_B, scoreboard, {prefix, "_b"});
+      source = new(s_axis, scoreboard, {prefix, "_c"});
+      sink = new(m_axis, scoreboard, {prefix, "_c"});
+      axil = new(axil_if, scoreboard);
+    endfunction
+
+    function void start();
+      int ppm;
+      if ($value$plusargs("RX_PPM=%d", ppm)) begin
+        gmii[0].rx_ppm = ppm;
+        gmii[1].rx_ppm = ppm;
+      end
+      if ($value$plusargs("TX_PPM=%d", ppm)) begin
+        gmii[0].tx_ppm = ppm;
+        gmii[1].tx_ppm = ppm;
+      end
+      core.rst_n = 0;
+      for (int port = 0; port < 2; port++) begin
+        gmii[port].rx_rst_n = 0;
+        gmii[port].tx_rst_n = 0;
+        phy[port].start();
+      end
+      source.start();
+      sink.start();
+      axil.start();
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // RESETS
+    // ---------------------------------------------------------------------------
+    task automatic reset_all();
+      core.rst_n = 0;
+      for (int port = 0; port < 2; port++) begin
+        gmii[port].rx_rst_n = 0;
+        gmii[port].tx_rst_n = 0;
+      end
+      bnt_model_init($test$plusargs("MODEL_VERBOSE") ? 1 : 0);
+      bnt_model_link(PORT_A, 1);
+      bnt_model_link(PORT_B, 1);
+      fork
+        begin
+          repeat (16) @(posedge core.clk);
+          #100;
+          core.rst_n = 1;
+          core_release_ps = $time;
+        end
+        for (int port = 0; port < 2; port++) begin
+          automatic int p = port;
+          fork
+            begin
+              repeat (4) @(posedge gmii[p].rx_clk);
+              #100;
+              gmii[p].rx_rst_n = 1;
+            end
+            begin
+              repeat (4) @(posedge gmii[p].tx_clk);
+              #100;
+              gmii[p].tx_rst_n = 1;
+            end
+          join
+        end
+      join
+      repeat (8) @(posedge core.clk);
+    endtask
+
+    // Holds one reset for the given number of its own clocks.
+    // which: 0 core, 1 A rx, 2 A tx, 3 B rx, 4 B tx
+    task automatic pulse_reset(int which, int clocks);
+      case (which)
+        0: begin
+          @(posedge core.clk);
+          #100;
+          core.rst_n = 0;
+          repeat (clocks) @(posedge core.clk);
+          #100;
+          core.rst_n = 1;
+        end
+        1, 3: begin
+          automatic int p = (which - 1) / 2;
+          @(posedge gmii[p].rx_clk);
+          #100;
+          gmii[p].rx_rst_n = 0;
+          repeat (clocks) @(posedge gmii[p].rx_clk);
+          #100;
+          gmii[p].rx_rst_n = 1;
+        end
+        default: begin
+          automatic int p = (which - 2) / 2;
+          @(posedge gmii[p].tx_clk);
+          #100;
+          gmii[p].tx_rst_n = 0;
+          repeat (clocks) @(posedge gmii[p].tx_clk);
+          #100;
+          gmii[p].tx_rst_n = 1;
+        end
+      endcase
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // REGISTERS
+    // ---------------------------------------------------------------------------
+    task automatic reg_write(int addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+      axil.write(addr, data, strb);
+      bnt_model_reg_write(addr, int'(data), int'(strb));
+    endtask
+
+    task automatic reg_read(int addr, output bit [31:0] data);
+      axil.read(addr, data);
+    endtask
+
+    task automatic set_mode(int mode, int net_id = 0, bit lan_b = 0);
+      bit [31:0] status;
+      int polls = 0;
+      reg_write(REG_MODE, {23'h0, lan_b, 1'b0, 3'(net_id), 2'b0, 2'(mode)});
+      forever begin
+        reg_read(REG_MODE_STATUS, status);
+        if (status[1] && !status[0]) break;
+        if (++polls > 2000) begin
+          scoreboard.error($sformatf("mode %0d: MODE_STATUS stays %h", mode, status));
+          return;
+        end
+      end
+      if (status[5:4] != 2'(mode))
+        scoreboard.error($sformatf("ACTIVE_MODE %0d after a write of %0d", status[5:4], mode));
+    endtask
+
+    // Speeds change only while the ports are disabled
+    task automatic set_speeds(int speed_a, int speed_b, bit [2:0] enables = 3'b111);
+      bit [31:0] value;
+      reg_read(REG_PORT_CTRL, value);
+      reg_write(REG_PORT_CTRL, {value[31:3], 3'b000});
+      repeat (64) @(posedge core.clk);
+      gmii[0].speed = speed_a;
+      gmii[1].speed = speed_b;
+      reg_write(REG_PORT_CTRL, {24'h0, 2'(speed_b), 2'(speed_a), 4'b0000});
+      repeat (64) @(posedge core.clk);
+      reg_write(REG_PORT_CTRL, {24'h0, 2'(speed_b), 2'(speed_a), 1'b0, enables});
+      // Let the MACs settle on the new clocks
+      #(speed_a == SPEED_10 || speed_b == SPEED_10 ? 20_000_000 : 4_000_000);
+    endtask
+
+    task automatic configure(int mode, int speed_a = SPEED_1000, int speed_b = SPEED_1000,
+                             bit promisc = 0, bit all_multi = 1);
+      reg_write(REG_MAC_LO, own_mac[31:0]);
+      reg_write(REG_MAC_HI, {16'h0, own_mac[47:32]});
+      reg_write(REG_FILTER_CTRL, {30'h0, all_multi, promisc});
+      set_speeds(speed_a, speed_b);
+      set_mode(mode);
+    endtask
+
+    task automatic wait_reboot();
+      bit [31:0] status;
+      int polls = 0;
+      forever begin
+        reg_read(REG_PORT_STATUS, status);
+        if (!status[4]) break;
+        if (++polls > reboot_cycles + 10000) begin
+          scoreboard.error("REBOOT_HOLD never clears");
+          return;
+        end
+        repeat (20) @(posedge core.clk);
+      end
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // TRAFFIC
+    // ---------------------------------------------------------------------------
+    function void send_ring(int port, tb_frame frame);
+      if (phy[port].tx_queue.try_put(frame) == 0) scoreboard.error("ring queue refused a frame");
+    endfunction
+
+    function void send_c(tb_frame frame);
+      if (source.tx_queue.try_put(frame) == 0) scoreboard.error("interlink queue refused a frame");
+    endfunction
+
+    task automatic wait_sent();
+      phy[0].wait_idle();
+      phy[1].wait_idle();
+      source.wait_idle();
+    endtask
+
+    task automatic delay_ns(int ns);
+      #(longint'(ns) * 1000);
+    endtask
+
+    // Waits for every predicted frame and for the egress ports to fall quiet, then reports what
+    // is missing or was never predicted
+    task automatic drain(int timeout_us = 200, int settle_us = 5);
+      longint limit;
+      longint settle;
+      longint start;
+      longint quiet_since;
+      int missing;
+      wait_sent();
+      limit  = $time + longint'(timeout_us) * 1_000_000;
+      settle = longint'(settle_us) * 1_000_000;
+      start  = $time;
+      while ($time < limit) begin
+        quiet_since = scoreboard.last_activity_ps > start ? scoreboard.last_activity_ps : start;
+        if (scoreboard.outstanding() == 0 && $time - quiet_since >= settle) break;
+        #(100_000);
+      end
+      for (int port = 0; port < 3; port++) begin
+        for (int held = bnt_model_unmatched(port); held != 0; held = bnt_model_unmatched(port))
+        scoreboard.error($sformatf("egress %s: %s", port_name(port), bnt_model_message()));
+        missing = bnt_model_outstanding(port);
+        if (missing != 0) begin
+          scoreboard.error($sformatf(
+                           "egress %s: %0d predicted frames never left", port_name(port), missing));
+          bnt_model_dump(port);
+        end
+        void'(bnt_model_drop_optional(port));
+      end
+    endtask
+
+    task automatic check_counters(bit quiet = 1);
+      bit [31:0] value;
+      int unsigned expected;
+      for (int port = 0; port < 3; port++)
+        for (int k = 0; k < 16; k++) begin
+          reg_read(port_counter(port, k), value);
+          expected = bnt_model_counter(port_counter(port, k));
+          if (!quiet && value != 0) $display("  counter %s.%0d = %0d", port_name(port), k, value);
+          if (expected != DONT_CARE && value != expected)
+            scoreboard.error(
+                $sformatf(
+                "counter port %s k %0d: read %0d, model %0d", port_name(port), k, value, expected));
+        end
+      for (int k = 0; k < 4; k++) begin
+        reg_read(global_counter(k), value);
+        expected = bnt_model_counter(global_counter(k));
+        if (!quiet && value != 0) $display("  global counter %0d = %0d", k, value);
+        if (expected != DONT_CARE && value != expected)
+          scoreboard.error($sformatf("global counter %0d: read %0d, model %0d", k, value, expected
+                           ));
+      end
+    endtask
+
+    function void close();
+      phy[0].pcap_in.close();
+      phy[0].pcap_out.close();
+      phy[1].pcap_in.close();
+      phy[1].pcap_out.close();
+      source.pcap.close();
+      sink.pcap.close();
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // FRAME HELPERS
+  // ---------------------------------------------------------------------------
+  int unsigned next_frame_id = 1;
+
+  function automatic tb_frame_spec new_spec(int cls = CLS_PLAIN, int len = 60);
+    tb_frame_spec spec = new();
+    spec_class(spec, cls);
+    spec.len = len;
+    spec.id  = next_frame_id++;
+    return spec;
+  endfunction
+
+  function automatic tb_frame make(tb_frame_spec spec);
+    tb_frame frame = new(build_frame(spec));
+    frame.id = spec.id;
+    return frame;
+  endfunction
+
+  // HSR-tagged ring frame from a remote source
+  function automatic tb_frame ring_frame(bit [47:0] sa, bit [15:0] seq, bit [47:0] da, int len = 80,
+                                         int cls = CLS_PLAIN, bit vlan = 0, bit [2:0] pcp = 0);
+    tb_frame_spec spec = new_spec(cls, len);
+    spec.sa   = sa;
+    spec.seq  = seq;
+    spec.hsr  = 1;
+    spec.vlan = vlan;
+    spec.pcp  = pcp;
+    if (cls == CLS_PLAIN) spec.da = da;
+    return make(spec);
+  endfunction
+
+  function automatic tb_frame plain_frame(bit [47:0] sa, bit [47:0] da, int len = 80,
+                                          int cls = CLS_PLAIN, bit vlan = 0, bit [2:0] pcp = 0);
+    tb_frame_spec spec = new_spec(cls, len);
+    spec.sa   = sa;
+    spec.vlan = vlan;
+    spec.pcp  = pcp;
+    if (cls == CLS_PLAIN) spec.da = da;
+    return make(spec);
+  endfunction
+
+  function automatic tb_frame prp_frame(bit [47:0] sa, bit [15:0] seq, bit [3:0] lan, bit [47:0] da,
+                                        int len = 80);
+    tb_frame_spec spec = new_spec(CLS_PLAIN, len);
+    spec.sa = sa;
+    spec.da = da;
+    spec.rct = 1;
+    spec.rct_seq = seq;
+    spec.rct_lan = lan;
+    return make(spec);
+  endfunction
+
+  function automatic tb_frame copy_frame(tb_frame frame);
+    tb_frame other = new(frame.bytes);
+    other.id = frame.id;
+    return other;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // NODE SLOTS OF THE RING TOP
+  // ---------------------------------------------------------------------------
+  class tb_ring_top_scoreboard;
+    static tb_scoreboard shared;
+
+    static function tb_scoreboard get();
+      if (shared == null) shared = new();
+      return shared;
+    endfunction
+  endclass
+
+  class tb_slots;
+    static tb_axil axil[8];
+    static tb_axis_src source[8];
+    static tb_axis_sink sink[8];
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // TEST BASE
+  // ---------------------------------------------------------------------------
+  virtual class tb_test;
+    tb_env env;
+    pure virtual task run();
+  endclass
+
+endpackage
