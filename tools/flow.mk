@@ -8,36 +8,41 @@ TESTS    := $(shell awk '!/^[[:space:]]*\#/ && NF {print $$1}' $(TESTLIST) 2>/de
 
 SIM_CACHE := $(BUILD)/sim-cache
 
-.PHONY: test elab $(addprefix test-,$(TESTS))
+.PHONY: test elab force
 
 # ---------------------------------------------------------------------------
 # SIMULATION
 # ---------------------------------------------------------------------------
 # tests.list columns: name top seed expect [plusargs..]; expect is "pass", or
 # "known" for a listed known issue, which runs and is reported but does not fail.
+# The plusarg +RANDOM_STATE starts the design from a random two-state value.
 test:
 	@rm -rf $(BUILD)/test; mkdir -p $(BUILD)/test
 	@test -s $(TESTLIST) || { echo "no test list $(TESTLIST)"; exit 1; }
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TESTS)) || true
 	@python3 dv/scripts/summarize.py $(BUILD)/test $(TESTLIST)
 
-test-%:
+test-%: force
 	@set -- $$(awk -v n=$* '$$1 == n' $(TESTLIST)); \
 	name=$$1; top=$$2; seed=$$3; expect=$$4; shift 4; \
 	out=$(BUILD)/test/$$name; mkdir -p $$out; \
 	case $$top in \
-	  tb_bqm) files="-f $(MACROS_F) -f rtl/bqm.f -f dv/bqm/tb.f" ;; \
-	  tb_dup) files="-f $(MACROS_F) -f rtl/dup.f -f dv/dup/tb.f" ;; \
-	  *)      files="-f $(MACROS_F) -f $(NODE_F) -f dv/tb/tb.f dv/model/bnt_model.c -Isw -Idv/model" ;; \
+	  tb_bqm) dut=bnt_bqm; files="-f $(MACROS_F) -f rtl/bqm.f -f dv/bqm/tb.f" ;; \
+	  tb_dup) dut=bnt_dup; files="-f $(MACROS_F) -f rtl/dup.f -f dv/dup/tb.f" ;; \
+	  *)      dut=bnt_node; files="-f $(MACROS_F) -f $(NODE_F) -f dv/tb/tb.f dv/model/bnt_model.c -Isw -Idv/model" ;; \
 	esac; \
+	state=; case " $$* " in *" +RANDOM_STATE "*) \
+	  state="--two-state=random:$$seed --two-state-module $$dut" ;; esac; \
 	start=$$(date +%s); \
-	if timeout 900 $(SIM) sim $$files --top $$top --seed $$seed +out_dir=$$out "$$@" > $$out/sim.log 2>&1; \
+	if timeout 900 $(SIM) sim $$files $$state --top $$top --seed $$seed +out_dir=$$out "$$@" > $$out/sim.log 2>&1; \
 	then status=PASS; else status=FAIL; fi; \
 	if [ $$status = PASS ] && ls $$out/*.pcap > /dev/null 2>&1; then \
 	  python3 dv/scripts/check_pcap.py $$out > $$out/pcap.log 2>&1 || status=FAIL; \
 	fi; \
 	echo "$$name $$expect $$status $$(( $$(date +%s) - start ))" > $$out/result; \
 	echo "$$status $$name ($$expect)"
+
+force:
 
 # ---------------------------------------------------------------------------
 # SYNTHESIS LINT
