@@ -1,0 +1,1 @@
+dv/dup/tb_dup.sv
