@@ -9,7 +9,7 @@ MACROS_F := rtl/sim_macros.f
 UNIT_F   := rtl/bqm.f rtl/dup.f
 SHIPPED  := bnt_node:$(NODE_F) bnt_bqm:rtl/bqm.f bnt_dup:rtl/dup.f
 
-.PHONY: all lint lint-verilator lint-slang test elab model clean
+.PHONY: all lint lint-verilator lint-slang test elab model formal clean
 
 all: lint elab test
 
@@ -51,6 +51,14 @@ $(BUILD)/murphi/%.ok: dv/murphi/%.m
 	timeout 300 $(BUILD)/murphi/$* > $(BUILD)/murphi/$*.log 2>&1 || { tail -40 $(BUILD)/murphi/$*.log; exit 1; }
 	@tail -5 $(BUILD)/murphi/$*.log
 	@touch $@
+
+# ---------------------------------------------------------------------------
+# FORMAL (outside CI: the bounded check takes about six minutes)
+# ---------------------------------------------------------------------------
+formal:
+	@mkdir -p $(BUILD)/formal
+	sby -f -d $(BUILD)/formal/dup_once dv/formal/dup/fv_dup_once.sby bmc
+	sby -f -d $(BUILD)/formal/dup_cover dv/formal/dup/fv_dup_once.sby cover
 
 clean:
 	rm -rf $(BUILD)
