@@ -579,7 +579,7 @@ module tb_bqm;
     f.bad = $urandom_range(99) < bad_pct;
     f.status = '0;
     if (f.bad) begin
-      f.status = rx_status_t'(6'(1 << $urandom_range(5)));
+      f.status = rx_status_t'($bits(rx_status_t)'(1) << $urandom_range($bits(rx_status_t) - 1));
     end
     f.stall = (w == int'(PORT_A)) && (f.len > 64) && ($urandom_range(99) < stall_pct);
     f.empty_tail = (f.len != 0) && (f.len % 8 == 0) && ($urandom_range(3) == 0);

@@ -119,6 +119,7 @@ package bnt_pkg;
     logic runt;  // under 64 bytes on the wire, or under 60 on the interlink
     logic oversize;  // over 2,048 bytes on the wire
     logic trunc;  // cut by reset, link loss or interlink abort
+    logic lsdu_err;  // HSR tag LSDU size differs from the frame length
   } rx_status_t;
 
   // Byte n of the frame sits in data[8n+7:8n] of word n/8. The FCS is never in the stream.

@@ -28,6 +28,16 @@ module bnt_axis_rx
   // Leaves room for the HSR tag and the FCS in a 2,048-byte wire frame
   localparam logic [COUNT_W-1:0] OVERSIZE_BYTES = COUNT_W'(MAX_FRAME_BYTES - HSR_TAG_BYTES - FCS_BYTES);
 
+  // HSR tag beats: EtherType and LSDU size in bytes 12-15, or in bytes 16-19 behind a VLAN tag
+  localparam logic [COUNT_W-1:0] TAG_BEAT_AT = COUNT_W'(12);
+  localparam logic [COUNT_W-1:0] VLAN_TAG_BEAT_AT = COUNT_W'(16);
+  localparam int ETH_HDR_BYTES = 14;
+  localparam int LSDU_W = 12;
+  localparam logic [COUNT_W:0] LSDU_LEN_BASE = (COUNT_W + 1)'(ETH_HDR_BYTES);
+  localparam logic [COUNT_W:0] LSDU_LEN_BASE_VLAN = (COUNT_W + 1)'(ETH_HDR_BYTES + VLAN_TAG_BYTES);
+  // A frame that ends with its tag beat is 16 or 20 bytes long, so its LSDU size is 2
+  localparam logic [LSDU_W-1:0] LSDU_AT_TAG_END = LSDU_W'(2);
+
   typedef enum logic {
     ST_WAIT_SOF,
     ST_FRAME
@@ -94,23 +104,78 @@ module bnt_axis_rx
   logic     [COUNT_W-1:0] count_base;
   logic     [COUNT_W-1:0] count_end;
   logic     [ FNUM_W-1:0] beat_fnum;
+  logic                   frame_beat;  // beat taken into a frame
+  logic                   tag_vlan_r;
+  logic                   tag_vlan_nxt;
+  logic                   tag_done_r;  // LSDU size known
+  logic                   tag_done_nxt;
+  logic     [  COUNT_W:0] tag_len_r;  // frame bytes the LSDU size stands for
+  logic     [  COUNT_W:0] tag_len_nxt;
+  logic                   beat_lsdu_err;  // LSDU size check if this beat ends the frame
   logic                   store;
   rx_word_t               close_word;  // push 0: ends an open frame
   logic                   close_push;
   rx_word_t               beat_word;  // push 1: word from this beat
   logic                   beat_push;
 
-  assign beat_fnum = sfd ? sfd_count_r : sfd_fnum_r;
+  assign beat_fnum  = sfd ? sfd_count_r : sfd_fnum_r;
+  assign frame_beat = enable_r && beat_fire && (state_r == ST_FRAME || beat_sof);
+
+  // HSR tag LSDU check
+  logic               full_beat;
+  logic [ETYPE_W-1:0] beat_type;
+  logic [ LSDU_W-1:0] beat_lsdu;
+  logic               vlan_beat;
+  logic               tag_beat;
+  logic               vlan_tag_beat;
+
+  assign full_beat = frame_beat && !beat_sof && i_tkeep == 4'b1111;
+  assign beat_type = {i_tdata[7:0], i_tdata[15:8]};
+  assign beat_lsdu = {i_tdata[19:16], i_tdata[31:24]};
+  assign vlan_beat = full_beat && count_r == TAG_BEAT_AT && beat_type == ETYPE_VLAN;
+  assign tag_beat = full_beat && count_r == TAG_BEAT_AT && beat_type == ETYPE_HSR;
+  assign vlan_tag_beat = full_beat && tag_vlan_r && count_r == VLAN_TAG_BEAT_AT
+                       && beat_type == ETYPE_HSR;
 
   always_comb begin
-    close_word              = '0;
-    close_word.data[31:0]   = half_r ? low_r : '0;
-    close_word.sof          = first_r;
-    close_word.eof          = 1'b1;
-    close_word.nbytes       = half_r ? NBYTES_W'(BEAT_BYTES) : '0;
-    close_word.fnum         = frame_fnum_r;
-    close_word.status.trunc = 1'b1;
-    close_word.status.runt  = (count_r < RUNT_BYTES);
+    tag_vlan_nxt = tag_vlan_r;
+    tag_done_nxt = tag_done_r;
+    tag_len_nxt  = tag_len_r;
+    if (frame_beat && beat_sof) begin
+      tag_vlan_nxt = 1'b0;
+      tag_done_nxt = 1'b0;
+    end
+    if (vlan_beat) begin
+      tag_vlan_nxt = 1'b1;
+    end
+    if (tag_beat) begin
+      tag_done_nxt = 1'b1;
+      tag_len_nxt  = LSDU_LEN_BASE + (COUNT_W + 1)'(beat_lsdu);
+    end
+    if (vlan_tag_beat) begin
+      tag_done_nxt = 1'b1;
+      tag_len_nxt  = LSDU_LEN_BASE_VLAN + (COUNT_W + 1)'(beat_lsdu);
+    end
+  end
+
+  always_comb begin
+    if (tag_beat || vlan_tag_beat) begin
+      beat_lsdu_err = (beat_lsdu != LSDU_AT_TAG_END);
+    end else begin
+      beat_lsdu_err = !beat_sof && tag_done_r && (tag_len_r != {1'b0, count_end});
+    end
+  end
+
+  always_comb begin
+    close_word                 = '0;
+    close_word.data[31:0]      = half_r ? low_r : '0;
+    close_word.sof             = first_r;
+    close_word.eof             = 1'b1;
+    close_word.nbytes          = half_r ? NBYTES_W'(BEAT_BYTES) : '0;
+    close_word.fnum            = frame_fnum_r;
+    close_word.status.trunc    = 1'b1;
+    close_word.status.runt     = (count_r < RUNT_BYTES);
+    close_word.status.lsdu_err = tag_done_r && (tag_len_r != {1'b0, count_r});
   end
 
   always_comb begin
@@ -133,7 +198,7 @@ module bnt_axis_rx
         state_nxt  = ST_WAIT_SOF;
         close_push = 1'b1;
       end
-    end else if (beat_fire && (state_r == ST_FRAME || beat_sof)) begin
+    end else if (frame_beat) begin
       if (beat_sof) begin
         close_push     = (state_r == ST_FRAME);
         frame_fnum_nxt = beat_fnum;
@@ -163,6 +228,7 @@ module bnt_axis_rx
         beat_word.status.trunc = 1'b1;
         beat_word.status.runt = (count_end < RUNT_BYTES);
         beat_word.status.oversize = (count_end > OVERSIZE_BYTES);
+        beat_word.status.lsdu_err = beat_lsdu_err;
         beat_word.nbytes         = NBYTES_W'(half_nxt ? BEAT_BYTES : 0)
                                  + NBYTES_W'(store ? keep_bytes : 3'd0);
         if (!store) begin
@@ -177,6 +243,7 @@ module bnt_axis_rx
         beat_word.eof = 1'b1;
         beat_word.status.runt = (count_end < RUNT_BYTES);
         beat_word.status.oversize = (count_end > OVERSIZE_BYTES);
+        beat_word.status.lsdu_err = beat_lsdu_err;
         beat_word.nbytes          = NBYTES_W'(half_nxt ? BEAT_BYTES : 0)
                                   + NBYTES_W'(store ? keep_bytes : 3'd0);
         if (!store) begin
@@ -251,6 +318,9 @@ module bnt_axis_rx
       half_r       <= 1'b0;
       first_r      <= 1'b1;
       count_r      <= '0;
+      tag_vlan_r   <= 1'b0;
+      tag_done_r   <= 1'b0;
+      tag_len_r    <= '0;
       out_wr_r     <= '0;
       out_rd_r     <= '0;
     end else begin
@@ -266,6 +336,9 @@ module bnt_axis_rx
       half_r       <= half_nxt;
       first_r      <= first_nxt;
       count_r      <= count_nxt;
+      tag_vlan_r   <= tag_vlan_nxt;
+      tag_done_r   <= tag_done_nxt;
+      tag_len_r    <= tag_len_nxt;
       out_wr_r     <= out_wr_nxt;
       out_rd_r     <= out_rd_nxt;
     end
@@ -301,6 +374,9 @@ module bnt_axis_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sfd |=> !o_sfd || $past(beat_fire));
   a_hold_no_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_hold) |-> !o_tready);
+  a_tag_len_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tag_done_r |-> tag_len_r >= LSDU_LEN_BASE);
   a_eof_nbytes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_word_valid |-> o_word.nbytes <= NBYTES_W'(WORD_BYTES)

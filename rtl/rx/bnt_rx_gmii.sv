@@ -9,6 +9,7 @@ module bnt_rx_gmii
     input  logic           i_rx_er,
     input  logic           i_enable,      // synchronized
     input  speed_e         i_speed,       // synchronized
+    input  logic           i_link_up,     // synchronized
     input  logic           i_active,      // both crossings out of reset
     output logic           o_sfd,         // one-cycle pulse per started frame
     output rx_word_t       o_word,
@@ -27,6 +28,26 @@ module bnt_rx_gmii
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [COUNT_W-1:0] MIN_WIRE_BYTES = COUNT_W'(64);
   localparam logic [COUNT_W-1:0] MAX_WIRE_BYTES = COUNT_W'(MAX_FRAME_BYTES);
+
+  // Wire byte counts at which the HSR tag bytes are released, FCS_BYTES after they
+  // arrive. The tag EtherType sits at byte 12, or at byte 16 behind a VLAN tag.
+  localparam int ETYPE_BYTE = 12;
+  localparam int ETH_HDR_BYTES = 14;
+  localparam int TAG_AT = ETYPE_BYTE + FCS_BYTES;
+  localparam int VLAN_TAG_AT = TAG_AT + VLAN_TAG_BYTES;
+  localparam logic [COUNT_W-1:0] TYPE_HIGH_AT = COUNT_W'(TAG_AT);
+  localparam logic [COUNT_W-1:0] TYPE_LOW_AT = COUNT_W'(TAG_AT + 1);
+  localparam logic [COUNT_W-1:0] LSDU_HIGH_AT = COUNT_W'(TAG_AT + 2);
+  localparam logic [COUNT_W-1:0] LSDU_LOW_AT = COUNT_W'(TAG_AT + 3);
+  localparam logic [COUNT_W-1:0] VLAN_TYPE_HIGH_AT = COUNT_W'(VLAN_TAG_AT);
+  localparam logic [COUNT_W-1:0] VLAN_TYPE_LOW_AT = COUNT_W'(VLAN_TAG_AT + 1);
+  localparam logic [COUNT_W-1:0] VLAN_LSDU_HIGH_AT = COUNT_W'(VLAN_TAG_AT + 2);
+  localparam logic [COUNT_W-1:0] VLAN_LSDU_LOW_AT = COUNT_W'(VLAN_TAG_AT + 3);
+  localparam int LSDU_W = 12;
+  // Wire bytes of a frame with LSDU size 0, without and with a VLAN tag
+  localparam logic [COUNT_W:0] LSDU_WIRE_BASE = (COUNT_W + 1)'(ETH_HDR_BYTES + FCS_BYTES);
+  localparam logic [COUNT_W:0] LSDU_WIRE_BASE_VLAN = (COUNT_W + 1)'(ETH_HDR_BYTES + FCS_BYTES
+                                                                    + VLAN_TAG_BYTES);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -95,6 +116,20 @@ module bnt_rx_gmii
   logic                   er_seen_nxt;
   logic                   overflow_r;
   logic                   overflow_nxt;
+  logic                   link_lost_r;
+  logic                   link_lost_nxt;
+  logic     [        7:0] tag_type_high_r;  // first byte of an EtherType
+  logic     [        7:0] tag_type_high_nxt;
+  logic                   tag_vlan_r;
+  logic                   tag_vlan_nxt;
+  logic                   tag_hsr_r;
+  logic                   tag_hsr_nxt;
+  logic     [        3:0] tag_lsdu_high_r;
+  logic     [        3:0] tag_lsdu_high_nxt;
+  logic                   tag_done_r;  // LSDU size known
+  logic                   tag_done_nxt;
+  logic     [  COUNT_W:0] tag_wire_r;  // wire bytes the LSDU size stands for
+  logic     [  COUNT_W:0] tag_wire_nxt;
   rx_word_t               eof_word_r;  // held in ST_END
   rx_word_t               eof_word_nxt;
   rx_word_t               word_r;
@@ -170,7 +205,84 @@ module bnt_rx_gmii
     end_word.status.align_err = mii && nibble_high_r;
     end_word.status.runt      = (count_r < MIN_WIRE_BYTES);
     end_word.status.oversize  = (count_r > MAX_WIRE_BYTES);
-    end_word.status.trunc     = overflow_r || !i_enable;
+    end_word.status.trunc     = overflow_r || link_lost_r || !i_enable;
+    end_word.status.lsdu_err  = tag_done_r && (tag_wire_r != {1'b0, count_r});
+  end
+
+  // ---------------------------------------------------------------------------
+  // HSR TAG LSDU CHECK
+  // ---------------------------------------------------------------------------
+  // Decoded from the released bytes, so FCS bytes never pass for tag bytes
+  logic               tag_byte;
+  logic [ETYPE_W-1:0] tag_type;
+  logic [ LSDU_W-1:0] tag_lsdu;
+
+  assign tag_byte = (state_r == ST_DATA) && i_enable && release_byte;
+  assign tag_type = {tag_type_high_r, hold_r[7:0]};
+  assign tag_lsdu = {tag_lsdu_high_r, hold_r[7:0]};
+
+  always_comb begin
+    tag_type_high_nxt = tag_type_high_r;
+    tag_vlan_nxt      = tag_vlan_r;
+    tag_hsr_nxt       = tag_hsr_r;
+    tag_lsdu_high_nxt = tag_lsdu_high_r;
+    tag_done_nxt      = tag_done_r;
+    tag_wire_nxt      = tag_wire_r;
+
+    if (sfd_nxt) begin
+      tag_vlan_nxt = 1'b0;
+      tag_hsr_nxt  = 1'b0;
+      tag_done_nxt = 1'b0;
+    end else if (tag_byte) begin
+      unique case (count_r)
+        TYPE_HIGH_AT, VLAN_TYPE_HIGH_AT: begin
+          tag_type_high_nxt = hold_r[7:0];
+        end
+        LSDU_HIGH_AT, VLAN_LSDU_HIGH_AT: begin
+          tag_lsdu_high_nxt = hold_r[3:0];
+        end
+        TYPE_LOW_AT: begin
+          tag_vlan_nxt = (tag_type == ETYPE_VLAN);
+          tag_hsr_nxt  = (tag_type == ETYPE_HSR);
+        end
+        VLAN_TYPE_LOW_AT: begin
+          if (tag_vlan_r) begin
+            tag_hsr_nxt = (tag_type == ETYPE_HSR);
+          end
+        end
+        LSDU_LOW_AT: begin
+          if (tag_hsr_r && !tag_vlan_r) begin
+            tag_done_nxt = 1'b1;
+            tag_wire_nxt = LSDU_WIRE_BASE + (COUNT_W + 1)'(tag_lsdu);
+          end
+        end
+        VLAN_LSDU_LOW_AT: begin
+          if (tag_hsr_r && tag_vlan_r) begin
+            tag_done_nxt = 1'b1;
+            tag_wire_nxt = LSDU_WIRE_BASE_VLAN + (COUNT_W + 1)'(tag_lsdu);
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_type_high_r <= '0;
+      tag_vlan_r      <= 1'b0;
+      tag_hsr_r       <= 1'b0;
+      tag_lsdu_high_r <= '0;
+      tag_done_r      <= 1'b0;
+      tag_wire_r      <= '0;
+    end else begin
+      tag_type_high_r <= tag_type_high_nxt;
+      tag_vlan_r      <= tag_vlan_nxt;
+      tag_hsr_r       <= tag_hsr_nxt;
+      tag_lsdu_high_r <= tag_lsdu_high_nxt;
+      tag_done_r      <= tag_done_nxt;
+      tag_wire_r      <= tag_wire_nxt;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -191,6 +303,7 @@ module bnt_rx_gmii
     first_nxt       = first_r;
     er_seen_nxt     = er_seen_r;
     overflow_nxt    = overflow_r;
+    link_lost_nxt   = link_lost_r;
     eof_word_nxt    = eof_word_r;
     word_nxt        = word_r;
     word_valid_nxt  = word_valid_r && !i_word_ready;
@@ -216,12 +329,18 @@ module bnt_rx_gmii
           first_nxt       = 1'b1;
           er_seen_nxt     = 1'b0;
           overflow_nxt    = 1'b0;
+          link_lost_nxt   = !i_link_up;
         end else begin
           state_nxt = ST_DISCARD;
         end
       end
 
       ST_DATA: begin
+        // Link loss marks the frame truncated. i_link_up reaches link_lost_r through the
+        // synchronizer and this register, so the end word sees the loss only if the link was
+        // low for at least 3 receive clock cycles before rx_dv fell (one of them covers a
+        // metastable first stage). A later drop leaves the frame to its FCS check.
+        link_lost_nxt = link_lost_r || !i_link_up;
         if (!dv_r || !i_enable) begin
           if (out_free) begin
             word_nxt       = end_word;
@@ -302,6 +421,7 @@ module bnt_rx_gmii
       first_r       <= 1'b1;
       er_seen_r     <= 1'b0;
       overflow_r    <= 1'b0;
+      link_lost_r   <= 1'b0;
       eof_word_r    <= '0;
       word_r        <= '0;
       word_valid_r  <= 1'b0;
@@ -320,6 +440,7 @@ module bnt_rx_gmii
       first_r       <= first_nxt;
       er_seen_r     <= er_seen_nxt;
       overflow_r    <= overflow_nxt;
+      link_lost_r   <= link_lost_nxt;
       eof_word_r    <= eof_word_nxt;
       word_r        <= word_nxt;
       word_valid_r  <= word_valid_nxt;
@@ -369,6 +490,8 @@ module bnt_rx_gmii
     o_word_valid && !i_word_ready |=> o_word_valid && o_word == word_held_r);
   a_one_frame_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active) frames_open <= 1);
+  a_tag_done_hsr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_done_r |-> tag_hsr_r);
   a_nbytes_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_word_valid |-> o_word.nbytes <= NBYTES_W'(WORD_BYTES)

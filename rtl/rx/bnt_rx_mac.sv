@@ -9,6 +9,7 @@ module bnt_rx_mac
     input  logic     [7:0] i_rxd,
     input  logic           i_rx_dv,
     input  logic           i_rx_er,
+    input  logic           i_link_up,
     input  logic           i_clk,
     input  logic           i_rst_n,
     input  logic           i_enable,
@@ -28,6 +29,7 @@ module bnt_rx_mac
   logic     [CFG_W-1:0] rx_cfg;
   logic                 rx_enable;
   speed_e               rx_speed;
+  logic                 rx_link_up;
   logic                 rx_fifo_active;
   logic                 rx_pulse_active;
   logic                 rx_sfd;
@@ -47,6 +49,13 @@ module bnt_rx_mac
   assign rx_enable = rx_cfg[CFG_W-1];
   assign rx_speed  = speed_e'(rx_cfg[1:0]);
 
+  bnt_sync_bit u_link_sync (
+      .i_clk  (i_rx_clk),
+      .i_rst_n(i_rx_rst_n),
+      .i_async(i_link_up),
+      .o_sync (rx_link_up)
+  );
+
   bnt_rx_gmii u_gmii (
       .i_clk       (i_rx_clk),
       .i_rst_n     (i_rx_rst_n),
@@ -55,6 +64,7 @@ module bnt_rx_mac
       .i_rx_er     (i_rx_er),
       .i_enable    (rx_enable),
       .i_speed     (rx_speed),
+      .i_link_up   (rx_link_up),
       .i_active    (rx_fifo_active && rx_pulse_active),
       .o_sfd       (rx_sfd),
       .o_word      (rx_word),

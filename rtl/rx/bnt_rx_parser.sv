@@ -586,7 +586,8 @@ module bnt_rx_parser
 
   assign eof_emit = end2_valid_r && hdr_done_r;
 
-  // One counter per frame, the first that applies
+  // One counter per frame, the first that applies. The status LSDU bit is left out on
+  // purpose, so a frame whose only fault is its LSDU size counts RX_GOOD and RX_LSDU_ERR.
   always_comb begin
     ev_nxt                = '0;
     ev_nxt.rx_ts_mismatch = mismatch_r;
@@ -677,6 +678,10 @@ module bnt_rx_parser
       {o_ev.rx_good, o_ev.rx_fcs_err, o_ev.rx_err, o_ev.rx_align_err,
                 o_ev.rx_runt, o_ev.rx_oversize, o_ev.rx_trunc}
   ) == (o_eof_valid ? 1 : 0));
+  a_lsdu_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    eof_emit && !end_status_r.trunc && !end_status_r.oversize
+    |-> end_status_r.lsdu_err == (end_hsr_r && !eof_nxt.hsr_lsdu_ok));
   a_other_counters_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_ev.rx_wrong_lan && !o_ev.rx_own_drop && !o_ev.rx_adm_drop && !o_ev.tx_frames
