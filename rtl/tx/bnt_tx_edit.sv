@@ -331,6 +331,8 @@ module bnt_tx_edit
     end
   end
 
+  // Gated by the reset itself so that no word is taken in the first cycle of a
+  // reset, before the state flops have cleared.
   always_comb begin
     o_word_ready = 1'b0;
     case (state_r)
@@ -338,6 +340,9 @@ module bnt_tx_edit
       ST_BODY: o_word_ready = keep_r ? out_free : (!pending_r || frozen || emit);
       default: o_word_ready = 1'b0;
     endcase
+    if (!i_rst_n) begin
+      o_word_ready = 1'b0;
+    end
   end
 
   always_comb begin
@@ -489,7 +494,7 @@ module bnt_tx_edit
   a_edit_nbytes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) emit |-> out_nxt.nbytes != '0);
   a_no_take_in_reset :
-  assert property (@(posedge i_clk) $past(!i_rst_n) && !i_rst_n |-> !o_word_ready);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_word_ready);
   a_tail_no_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_TAIL) |-> !o_word_ready);
 `endif

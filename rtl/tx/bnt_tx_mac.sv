@@ -37,8 +37,8 @@ module bnt_tx_mac
   logic start_active;
   logic underrun_active;
 
-  assign wr_open      = wr_active && i_enable;
-  assign o_word_ready = run_r && (wr_open ? wr_ready : 1'b1);
+  assign wr_open = wr_active && i_enable;
+  assign o_word_ready = i_rst_n && run_r && (wr_open ? wr_ready : 1'b1);  // no take in a reset's first cycle
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -153,7 +153,7 @@ module bnt_tx_mac
   a_drop_when_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r && !wr_open |-> o_word_ready);
   a_no_take_in_reset :
-  assert property (@(posedge i_clk) $past(!i_rst_n) && !i_rst_n |-> !o_word_ready);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_word_ready);
   a_tx_en_needs_crossing :
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n) !tx_active |=> !o_tx_en);
 `endif
