@@ -8,8 +8,9 @@ through it and reported the faults they could show. A second reading of the
 plan found six more cases (DR-13 to DR-18). Every row below held for the
 plan, and each fix is now part of the Bitternut-HSR specification.
 
-No covering test has been written yet. Each row names the planned test from
-the Bitternut-HSR test plan.
+Each row names the tests, models and runs of the Bitternut-HSR test plan
+that cover it, by the names used there. A name marked planned has no test
+yet.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +29,7 @@ the Bitternut-HSR test plan.
      - high
      - PTP messages are decided at the word that holds flagField, so a
        two-step Sync is held and folded to one-step.
-     - ``tc_two_step_fold``, planned
+     - ``tc_two_step_fold`` (planned)
    * - DR-02
      - A one-step Sync goes out cut-through. Its start event comes before
        the incoming correctionField (word 4) has been parsed, so the patch
@@ -37,7 +38,7 @@ the Bitternut-HSR test plan.
      - The transparent clock computes the egress-independent part when cf
        is parsed, and the transmit path holds the patch word until both
        parts are there.
-     - ``tc_one_step_cut``, planned
+     - ``tc_one_step_cut`` (planned)
    * - DR-03
      - A servo step lands while a Sync is held or in flight, or inside a
        Pdelay exchange. The correction or the link delay is off by the
@@ -46,7 +47,7 @@ the Bitternut-HSR test plan.
      - A residence counter that is never stepped or slewed carries every
        difference. Timestamps carry a step epoch, and samples that span a
        step are dropped.
-     - ``time_step_inflight``, ``tc_step_inflight``, planned
+     - ``time_step_inflight`` and ``tc_step_inflight`` (planned)
    * - DR-04
      - In a QuadBox or behind a switch core, the interlink timestamp is
        read in another node's time base, and ``tuser`` would change while
@@ -54,7 +55,9 @@ the Bitternut-HSR test plan.
      - high
      - The interlink reference instant is the first cycle a first beat is
        presented, on both sides, and ``tuser`` is fixed at presentation.
-     - ``quad_backpressure``, ``tc_residence``, planned
+     - ``backpressure`` with the assertion ``a_m_axis_hold`` (``tuser``
+       held until the first beat fires), ``quad_backpressure`` and
+       ``tc_residence`` (planned)
    * - DR-05
      - Two QuadBoxes (or an HSR-PRP RedBox pair) with skewed delays both
        inject {X, n}. The second injection only set the forwarded bits, so
@@ -62,7 +65,8 @@ the Bitternut-HSR test plan.
      - high
      - Injections that keep an RCT sequence number test-and-set the
        forwarded bits and go only to the ports whose bit was clear.
-     - ``quad_skew``, ``hsr_rules``, ``fv_dup_once``, planned
+     - ``hsr_modes`` (injection after the twin goes only to the port whose
+       bit is clear), the ``hsr_rules`` model, ``quad_skew`` (planned)
    * - DR-06
      - A Follow_Up is lost on path A. The held Sync from A had already set
        the delivered bit and then timed out, so path B's good Sync is never
@@ -72,7 +76,7 @@ the Bitternut-HSR test plan.
      - A bit is set only by a copy that really leaves or is delivered:
        cut-through at the decision, store-and-forward at enqueue, a held
        Sync at release.
-     - ``node_tail_drop``, ``tc_fu_lost``, planned
+     - ``node_tail_drop`` and ``tc_fu_lost`` (planned)
    * - DR-07
      - A reset of one domain, or a stopped receive clock, in mid-frame
        makes a toggle seen twice or an end word arrive after the stall
@@ -82,7 +86,7 @@ the Bitternut-HSR test plan.
      - Each frame's first word carries a frame number, checked against the
        core's event count. A mismatch invalidates the timestamp, is counted
        and resynchronizes.
-     - ``node_ts_pairing``, planned
+     - ``node_ts_pairing`` (planned)
    * - DR-08
      - A reset on one side of a CDC FIFO only. After a transmit reset the
        core's write pointer is still live, and the MAC sends stale words
@@ -91,7 +95,8 @@ the Bitternut-HSR test plan.
      - high
      - Every FIFO and toggle crossing has a two-sided reset handshake, and
        ``tx_en`` stays low until both sides have resumed.
-     - ``node_reset_core``, ``node_reset_rx``, ``node_reset_tx``, planned
+     - ``resets`` (each domain alone in mid-traffic, a register read in the
+       first cycle after the core reset)
    * - DR-09
      - A change from DANH to DANP while an HSR frame is in flight delivers
        it as non-PRP, and its twin is delivered again. The reverse change
@@ -100,7 +105,7 @@ the Bitternut-HSR test plan.
      - Mode, LAN id and NetId are latched per frame, and a MODE write runs
        a sequenced transition that drains, flushes both tables and sets a
        done bit.
-     - ``node_mode_change``, ``ring_mode_change``, planned
+     - ``mode_change``, ``ring_mode_change`` (planned)
    * - DR-10
      - A 1 Gb/s cut-through copy whose receive clock stops. The stall timer
        had to exceed a 10 Mb/s word gap, so the egress FIFO runs dry much
@@ -109,7 +114,9 @@ the Bitternut-HSR test plan.
      - medium
      - The transmit MAC ends an underrun frame with ``tx_er`` and an
        inverted FCS, and the stall time is set per ingress speed.
-     - ``node_stall``, ``bqm_stall``, planned
+     - ``corner`` (stopped receive clock at 1 Gb/s), ``bqm_unit`` (stall
+       phases at 1 Gb/s and 100 Mb/s), ``node_stall`` at 100 and 10 Mb/s
+       (planned)
    * - DR-11
      - The latency budget left out the input registers, lookup
        arbitration, RAM read latency and the MAC output registers (about
@@ -117,14 +124,14 @@ the Bitternut-HSR test plan.
      - medium
      - Budget corrected to about 437 ns for plain frames and 501 ns for
        PTP messages, against 600 ns.
-     - ``node_latency``, planned
+     - ``latency``
    * - DR-12
      - The plan gave the interlink 1.5 GB/s, but its TDM slot limits it to
        384 MB/s each way.
      - low
      - Figure corrected. It still exceeds the 250 MB/s of deliveries at
        line rate.
-     - ``node_line_rate``, planned
+     - ``node_line_rate`` (planned)
    * - DR-13
      - RedBoxes R1 and R2 serve one ring in HSR-PRP mode. R1 dies 300 bytes
        into an injection. Its fragments are cut through by R2 on both ring
@@ -133,10 +140,13 @@ the Bitternut-HSR test plan.
        pair fails the same way.
      - high
      - A cut-through copy that ends bad clears its forwarded bit again. A
-       good copy decided while the bad one is still being sent is still
-       discarded, a limit listed in the specification.
-     - ``ring_redbox_fragment``, ``node_cut_bad_clear``,
-       ``node_cut_bad_overlap``, ``hsr_rules``, planned
+       copy that finds the bit set while a cut-through copy of its key is
+       still being sent on that port waits for its end and tries again if
+       it ends bad (the hold rule). The first fix discarded such a copy,
+       and the ``hsr_rules`` model found that this still loses the frame
+       when a RedBox dies in mid-frame.
+     - the ``hsr_rules`` model, ``dup_clear`` (a cleared bit is won again),
+       ``twin_hold``, ``ring_redbox_fragment`` (planned)
    * - DR-14
      - One node of a QuadBox is reset while the other sends it a long frame
        on the interlink. The rest of the frame is taken as a new frame, or
@@ -146,7 +156,9 @@ the Bitternut-HSR test plan.
      - ``tuser[1]`` marks the first beat in both directions. After reset
        the receiver discards beats until SOF, and an SOF inside an open
        frame ends it as truncated.
-     - ``node_axis_sof``, ``quad_reset_mid_frame``, planned
+     - ``interlink`` (frame without ``tlast``, then SOF), ``resets`` (core
+       reset with an interlink frame waiting at its end),
+       ``quad_reset_mid_frame`` (planned)
    * - DR-15
      - In HSR-SAN with 65 sources behind the interlink, one source is
        missing from the 64-entry proxy table. Its injected frame sets only
@@ -155,7 +167,8 @@ the Bitternut-HSR test plan.
      - high
      - Every injection with the own sequence number sets the delivered bit
        together with both forwarded bits.
-     - ``ring_san_proxy_full``, ``node_inject``, planned
+     - the ``hsr_rules`` model, ``ring_san_proxy_full`` and
+       ``node_inject`` (planned)
    * - DR-16
      - A node injecting at 4.8 kHz has a short core reset. Its sequence
        numbers restart at 0 while the other nodes still hold live entries
@@ -165,7 +178,8 @@ the Bitternut-HSR test plan.
      - After a core reset no frame is taken from the interlink for the
        500 ms node reboot interval (parameter REBOOT_CYCLES), shown in
        PORT_STATUS.REBOOT_HOLD.
-     - ``node_reboot_hold``, ``ring_reboot_seq``, planned
+     - ``interlink`` (hold from the first cycle after reset, REBOOT_HOLD),
+       ``ring_reboot_seq`` (planned)
    * - DR-17
      - Master with two-step egress on both ring ports. The Sync leaves A at
        T and B 12 us later, but the Follow_Up generated from A's report
@@ -174,7 +188,7 @@ the Bitternut-HSR test plan.
      - high
      - A generated Follow_Up goes only to the egress port whose timestamp
        report caused it.
-     - ``ptp_fu_per_port``, planned (generator not yet implemented)
+     - ``ptp_fu_per_port`` (planned, generator not yet implemented)
    * - DR-18
      - The grandmaster sits behind the interlink. The BMCA keeps foreign
        masters only for the ring ports, finds none, makes the node master
@@ -184,4 +198,5 @@ the Bitternut-HSR test plan.
      - The interlink is a third ingress port of the BMCA and the servo,
        with its own foreign masters and Announce timeout, zero link delay
        and the ``s_axis`` ingress timestamp.
-     - ``ptp_gm_interlink``, planned (BMCA and servo not yet implemented)
+     - ``ptp_gm_interlink`` (planned, BMCA and servo not yet
+       implemented)

@@ -200,7 +200,8 @@ Port B is identical, with ``b`` in place of ``a``.
      - in
      - 1
      - async
-     - from the PHY, synchronized in the core by two flops
+     - from the PHY, synchronized by two flops in the core and in the A
+       receive domain
 
 At 100 and 10 Mb/s a byte crosses MII as two nibbles, low nibble first. The
 receive MAC accepts any number of preamble bytes 0x55 (at MII speeds at
@@ -300,9 +301,9 @@ Time
      - time of day, seconds
    * - ``o_tod_ns``
      - out
-     - 30
+     - 32
      - core
-     - time of day, nanoseconds (below 1,000,000,000)
+     - time of day, nanoseconds (below 1,000,000,000), [31:30] always 0
    * - ``o_tod_frac``
      - out
      - 16
@@ -554,12 +555,12 @@ Register map
      - DUP_FORGET
      - RW
      - 400
-     - [9:0] forget time in age ticks (at most 511)
+     - [9:0] forget time in age ticks, at most 511
    * - 0x064
      - DUP_TICK
      - RW
      - 384000
-     - [23:0] core cycles per age tick
+     - [23:0] core cycles per age tick, 0 (aging stopped) or at least 16
    * - 0x080
      - TB_CTRL
      - WS
@@ -598,8 +599,9 @@ Register map
    * - 0x09C
      - TB_SLEW_RATE
      - RW
-     - 0
-     - [15:0] 2^-16 ns added per cycle while slewing (0 means 1 ns)
+     - 0x10000
+     - [16:0] 2^-16 ns added per cycle while slewing, 0 and any value of
+       0x10000 or more mean 1 ns
    * - 0x0A0
      - TB_SNAP_SEC_LO
      - RO
@@ -781,7 +783,7 @@ Counters
      - always 0 on C
    * - 8
      - RX_LSDU_ERR
-     - always 0 on C
+     -
    * - 9
      - RX_WRONG_LAN
      - always 0 on C
@@ -883,11 +885,18 @@ Requests that meet
        is free
    * - two copies reaching one egress queue in the same cycle
      - both are queued, and their order is free
-   * - a cut-through copy ending bad and a good copy of the same frame
-     - the good copy uses the port if it is decided after the clear, and is
-       discarded if it is decided while the bad copy is still being sent
-   * - link loss in the last cycles of a frame
+   * - a cut-through copy still being sent and a store-and-forward copy or
+       injection of the same key for the same port
+     - the second copy waits for the end of the cut-through copy. If that
+       ends bad, the second copy tests its bit again and uses the port when
+       the bit is clear. If it ends good, the second copy is dropped and
+       counts DUP_FWD_DISCARD
+   * - link low for fewer than three receive clock cycles before ``rx_dv``
+       falls
      - the frame counts RX_TRUNC or the error of its own status, order free
+   * - DUP_FORGET raised without a mode transition
+     - entries whose old forget time had passed but which the scrubber has
+       not yet removed may count again or not, order free
    * - SOF inside an open interlink frame
      - the open frame counts RX_TRUNC and the new frame starts
 

@@ -86,9 +86,10 @@ and its twin Y:
    already gone.
 
 Node 2 receives only bad copies, although Y, its LAN and the link from Y to
-node 2 are healthy. This is the known limit of the bad
-cut-through copy, and it breaks the requirement that no frame is lost when a
-neighbour dies.
+node 2 are healthy. The rule as first written was listed in the
+specification as a known limit of the bad cut-through copy. The model shows
+that it loses the frame, which breaks the requirement that no frame is lost
+when a neighbour dies.
 
 The fix in the model holds the copy instead of dropping it. A
 store-and-forward copy or an injection whose test-and-set finds its bit set,
@@ -100,8 +101,9 @@ this case apart without new table state, because a port sends at most one
 cut-through copy at a time and its key comes back with the cut end. One held
 copy per port was always enough. With the hold, every check passes.
 
-The hold is a change to the forwarding rules, not to ``bnt_dup``, and is not
-yet in the specification or the forwarding RTL.
+The hold is a change to the forwarding rules, not to ``bnt_dup``. The
+specification now states it as the hold rule and no longer lists the limit.
+The directed test ``twin_hold`` on ``tb_node`` covers it.
 
 We also made sure the checks are not empty by breaking one rule at a time.
 Each broken rule is found in under a second:
@@ -311,9 +313,9 @@ Counterexamples and tests
    * - Finding
      - Test
    * - frame lost behind a bad cut-through copy (hold missing)
-     - ``prp_fragment_hold`` on the ring top (planned): a RedBox dies while
-       its twin is cutting its copy through and the twin's own LAN copy
-       arrives, and the destination must get the frame once
+     - ``twin_hold`` on ``tb_node``: the LAN copy of a key arrives on the
+       interlink while the twin's fragment of it is cut through and then
+       ends bad, and one good copy must still leave the port
    * - a cleared forwarded bit must be won again
      - ``dup_clear``
    * - bypass needed between operations on one set

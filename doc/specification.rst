@@ -57,7 +57,7 @@ their class (see `PTP units`_).
        admission, reference counts, eight priorities of transit and local
        queues per egress port, cut-through reads behind the live writer
    * - Duplicate discard
-     - ``bnt_dup``
+     - ``bnt_dup``, ``bnt_hash_way``
      - four-way skewed hash table of 4,096 entries, pipelined test-and-set,
        same-set bypass, aging scrub
    * - Forwarding
@@ -153,10 +153,10 @@ Core reset (``i_rst_n``)
   ends.
 
   The proxy node table is cleared by the reset itself. The duplicate
-  table RAMs are cleared by a flush that starts when the reset ends and
-  takes at most 4,096 core cycles. The table answers no request until the
-  flush is done, so frames that arrive meanwhile wait in the buffer and
-  are not dropped. This flush does not show in MODE_STATUS.
+  table flushes itself when the reset ends (see `Duplicate discard`_) and
+  accepts no request until the flush is done, so frames that arrive
+  meanwhile wait in the buffer and are not dropped. This flush does not
+  show in MODE_STATUS.
 
 Receive reset of port A or B (``i_x_rx_rst_n``)
   The frame being received ends as truncated and counts RX_TRUNC. Its
@@ -206,10 +206,10 @@ Frame life
    MAC are latched for the frame at this decision and used for every later
    step of it. A ring egress that qualifies for cut-through gets its copy
    now. Every other copy is store-and-forward.
-5. At the frame end ``bnt_fwd`` receives the length, the receive status, the
-   LSDU check and the RCT. Store-and-forward copies of a good frame
-   test-and-set their bits and are enqueued if the bit was clear and the
-   queue admits them. The interlink delivery is decided here too. The
+5. At the frame end ``bnt_fwd`` receives the length, the receive status
+   (with the LSDU check) and the RCT. Store-and-forward copies of a good
+   frame test-and-set their bits and are enqueued if the bit was clear and
+   the queue admits them. The interlink delivery is decided here too. The
    writer reference is then dropped, and the frame is freed when every
    queued copy has been sent.
 6. ``bnt_tx_path`` reads the cells, applies the edit command and passes the
@@ -267,9 +267,11 @@ Sole destination
   table also makes the node the sole destination.
 
 Good
-  The receive status is all clear (no FCS, receive, alignment, runt,
-  oversize or truncation error), and, for an HSR-tagged frame in an HSR
-  mode, the LSDU size of the tag matches the frame.
+  The receive status is all clear: no FCS, receive, alignment, runt,
+  oversize, truncation or LSDU error. The receivers of all three ports
+  check the LSDU size of an HSR tag themselves and flag a mismatch in the
+  end status of the frame, so an HSR-tagged frame whose LSDU size does
+  not match is bad in every mode.
 
 Deliver
   Enqueue a store-and-forward copy to egress C after the frame end.
@@ -347,8 +349,10 @@ store-and-forward.
        number, with path {NET_ID, LAN_B}, and the RCT is removed. These
        injections test and set the forwarded bits of {SA, RCT sequence
        number} and go only to the ports whose bit was clear, each set bit
-       counting DUP_FWD_DISCARD. The LAN id of the RCT is not checked. A
-       frame without a valid RCT is injected as in DANH.
+       counting DUP_FWD_DISCARD. A bit found set while a cut-through copy
+       of the key is being sent on that port falls under the hold rule
+       (see `Cut-through and store-and-forward`_). The LAN id of the RCT is
+       not checked. A frame without a valid RCT is injected as in DANH.
 
 Every injection with the own sequence number sets all three bits ``deliv``,
 ``fwd_b`` and ``fwd_a`` of its key, whatever they held, so that a copy
@@ -391,16 +395,33 @@ enqueued when the bit was clear and its queue admits it.
 
 A cut-through copy whose frame turns out not to be good leaves with the FCS
 inverted and ``tx_er`` high during the last FCS byte, and counts TX_BAD.
-This includes a receive error, a truncation by the writer stall timeout or a
-receive reset, a transmit underrun and an LSDU size mismatch found at the
-frame end. Such a copy then clears its forwarded bit again (test-and-clear),
-so that a later good copy of the same frame from another source, for example
-the twin RedBox over the interlink, can still use that port. This lets the
-healthy twin of a RedBox that dies in mid-frame still deliver the frame to
-the ring.
+This covers a receive error, an LSDU size mismatch, a truncation (for
+example by a receive reset or a link loss) and a copy ended by the writer
+stall timeout (see `Cut-through reads and stall timeout`_). Such a copy then
+clears its forwarded bit again (test-and-clear), so that a later good copy
+of the same frame from another source, for example the twin RedBox over the
+interlink, can still use that port.
 
-Known limit: a good copy that is decided while the bad copy is still being
-sent finds the bit set and is discarded.
+Hold rule
+  A store-and-forward copy or an injection whose test-and-set finds its
+  forwarded bit set, while a cut-through copy of the same key {SA, sequence
+  number} is still being sent on that egress port, waits for that copy to
+  end. If the cut-through copy ends bad, the waiting copy test-and-sets its
+  bit again and is enqueued if the bit is then clear. If it ends good, the
+  waiting copy is dropped and counts DUP_FWD_DISCARD. An egress port sends
+  at most one cut-through copy at a time, so at most one key per port is in
+  progress and the rule needs no table state.
+
+Without the hold, a RedBox that dies in mid-frame can make its twin lose
+the frame. The twin cuts the dying copy through, its own good copy finds the
+bit set and is discarded, and the cut-through copy then ends bad. The
+protocol model of the HSR and PRP rules found this loss (Duplicate-discard
+models, section HSR and PRP rules).
+
+Known limit: an underrun of a cut-through copy whose frame later ends good
+does not clear the forwarded bit of that copy. With equal ingress and egress
+speeds an underrun only occurs behind a stalled writer, and the stall
+timeout then ends the copy bad, which clears the bit.
 
 A 100 Mb/s or 10 Mb/s ingress into a 1 Gb/s egress is never cut through,
 because the speeds differ.
@@ -467,54 +488,102 @@ RAM and its own hash of {SA, sequence number}, so a key has one candidate
 entry in each way (its set of four). An entry holds the full key, a valid
 flag, ``fwd_a``, ``fwd_b``, ``deliv`` and a 10-bit age stamp.
 
-Every request is one test-and-set, or one test-and-clear, of a mask of the
-three bits, and returns whether a live entry held the key and its old bits
-(zero on a miss). One request enters the pipeline every other cycle, and the
-responses come back in request order within 8 cycles. A request on a key
-that is still in flight sees the in-flight update through a bypass, so two
-copies of one frame that meet in the pipeline see each other's update, and
-exactly one of them finds each bit clear.
+Hashes
+  The set index of way w is a CRC-10 of the 64-bit key {SA, sequence
+  number}. SA octet 0 (the first on the wire) sits in key bits [63:56]
+  and the sequence number in bits [15:0], most significant byte first.
+  The register starts at the start value of the way, and the key is
+  shifted in from bit 63 down to bit 0. For each key bit the feedback is
+  register bit 9 XOR the key bit, the register shifts left by one, and
+  the polynomial is XORed in when the feedback is 1. There is no
+  reflection and no final XOR, and the final register value is the set
+  index.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 20 40 40
+
+     * - Way
+       - Polynomial (without x^10)
+       - Start value
+     * - 0
+       - 0x233
+       - 0x000
+     * - 1
+       - 0x3D9
+       - 0x155
+     * - 2
+       - 0x175
+       - 0x2AA
+     * - 3
+       - 0x2B3
+       - 0x3FF
+
+Requests
+  Every request is one test-and-set, or one test-and-clear, of a mask of
+  the three bits, and returns whether a live entry held the key and its
+  old bits (zero on a miss). One request is accepted at most every other
+  cycle, and its response comes exactly 4 cycles after acceptance, so
+  responses come in request order. A request on a key that is still in
+  flight sees the in-flight update through a bypass, so two copies of one
+  frame that meet in the pipeline see each other's update, and exactly
+  one of them finds each bit clear.
+
+Allocation
+  A test-and-set with a non-empty mask that misses allocates in the
+  lowest way whose entry is invalid or no longer live, else in the way of
+  the oldest live entry, which is evicted (the lower way wins a tie). A
+  test-and-clear or an empty mask that misses allocates nothing. The age
+  stamp is written when the entry is allocated, and a hit does not
+  refresh it.
 
 Aging
   The age clock ticks every DUP_TICK core cycles (384,000, 1 ms, after
-  reset). An entry is live while fewer than DUP_FORGET ticks (400 after
-  reset) have passed since it was last set, counting the ticks modulo
-  1,024. An entry that is not live counts as absent at lookup. With
+  reset). DUP_TICK must be 16 or more, or 0, which stops the age clock and
+  with it all aging. An entry is live while fewer than DUP_FORGET ticks
+  (400 after reset) have passed since its allocation, counting the ticks
+  modulo 1,024. An entry that is not live counts as absent at lookup. With
   DUP_FORGET 0 no entry is ever live, which turns duplicate discard off.
-  DUP_TICK 0 stops the age clock. A scrubber walks every entry within 512
-  ticks and invalidates the entries that are no longer live, so a
-  sequence number that wraps never meets a stale entry. DUP_FORGET must
-  not exceed 511.
+  DUP_FORGET must not exceed 511, below half the 1,024-tick period of the
+  age stamp, and larger values act as 512. A scrubber visits three sets of
+  every way per tick, so it walks the whole table within about 345 ticks
+  and invalidates the entries that are no longer live. A sequence number
+  that wraps therefore never meets a stale entry.
 
-Allocation
-  A miss allocates the first invalid or aged entry of its set, then the
-  oldest live one, which is evicted.
+  When DUP_FORGET is raised without a mode transition, it is open whether
+  entries that had already expired count again (Bitternut-HSR interface
+  specification, section Requests that meet). A mode transition flushes
+  the table and avoids the question.
 
 Table window
-  An entry stays live for the forget time (DUP_FORGET x DUP_TICK cycles,
-  less at most one tick) unless it is evicted. Eviction happens only when
-  more than four live keys compete for the same set in every way, and it
-  removes the oldest. The window is therefore the forget time while set
-  pressure stays below four live keys per set, and shorter under heavy
-  traffic. At line rate with minimum frames on both ring ports (about
-  3 M new keys per second) the table turns over in roughly 1.4 ms. The
-  two copies of a frame normally meet well within that time.
+  An entry stays live for the forget time after its allocation
+  (DUP_FORGET x DUP_TICK cycles, less at most one tick) unless it is
+  evicted. Eviction happens only when more than four live keys compete
+  for the same set in every way, and it removes the oldest. The window is
+  therefore the forget time while set pressure stays below four live keys
+  per set, and shorter under heavy traffic. At line rate with minimum
+  frames on both ring ports (about 3 M new keys per second) the table
+  turns over in roughly 1.4 ms. The two copies of a frame normally meet
+  well within that time.
 
 When a bit is set
   A bit is set only by a copy that really leaves or is really delivered.
   A cut-through copy sets its forwarded bit at the decision and clears it
   again if it ends bad. A store-and-forward copy sets its bit when it is
-  enqueued. A held two-step Sync sets its bits only when it is released
-  (not yet implemented). Injections are described in `Interlink
-  ingress`_.
+  enqueued, and waits under the hold rule while a cut-through copy of its
+  key is being sent (see `Cut-through and store-and-forward`_). A held
+  two-step Sync sets its bits only when it is released (not yet
+  implemented). Injections are described in `Interlink ingress`_.
 
 Invariants
   Within the table window, no frame leaves a ring port twice for one SA
   and sequence number, and no node forwards its own frame.
 
 Flush
-  A flush invalidates every entry within 4,096 core cycles. It is run
-  after a core reset and by every mode transition.
+  A flush lets the requests in flight finish and then invalidates one set
+  of every way per cycle, about 1,030 core cycles in all. Requests wait
+  while it runs. The table flushes itself after every core reset, and
+  every mode transition flushes it.
 
 Buffer and queues
 =================
@@ -545,15 +614,33 @@ Admission and limits
 Cut-through reads and stall timeout
 -----------------------------------
 
-A cut-through reader never passes the live position of the writer. A writer
-that makes no progress for about four word times of its port speed (100,
-1,000 and 10,000 core cycles at 1 Gb/s, 100 Mb/s and 10 Mb/s) while a reader
-waits on it ends the frame as truncated (RX_TRUNC), and the cut-through copy
-ends bad.
-This covers a link cut, a stopped receive clock and a receive reset. The
-rest of that frame, if words arrive later, is discarded until the next frame
-start. Often the egress MAC runs dry first and aborts on underrun. Both
-paths end the frame with a bad FCS.
+A cut-through reader never passes the live position of the writer. When the
+writer makes no progress for the stall time of its ingress speed while a
+reader waits on it, the stall timeout ends every cut-through copy that waits
+on that writer. Each such copy ends with an inverted FCS and ``tx_er``,
+counts TX_BAD and clears its forwarded bit. The stall time is about four
+word times:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Ingress speed
+     - Stall time (core cycles)
+   * - 1000 Mb/s
+     - 100
+   * - 100 Mb/s
+     - 1,000
+   * - 10 Mb/s
+     - 10,000
+
+The timeout acts on the readers only. The writer keeps writing, and the
+frame completes normally and is judged by its own end status, so the
+timeout does not by itself make the frame RX_TRUNC. Its store-and-forward
+copies and its delivery are decided at its end as for any other frame. A
+link cut or a receive reset also ends the frame as truncated, through its
+own end status. The egress MAC often runs dry before the stall time and
+aborts on underrun.
 
 Interlink and local frames are always store-and-forward, since the HSR tag
 and the RCT carry the frame length.
@@ -562,9 +649,11 @@ Transmit underrun
 -----------------
 
 A transmit MAC whose FIFO empties in mid-frame ends the frame at once with
-the FCS inverted and ``tx_er`` high during the last FCS byte. It counts
-TX_UNDERRUN and TX_BAD and raises IRQ_STATUS.UNDERRUN. A cut-through copy
-that underruns clears its forwarded bit.
+the FCS inverted and ``tx_er`` high during the last FCS byte, and drops the
+rest of the copy as it arrives. The copy counts TX_UNDERRUN, not TX_BAD, and
+raises IRQ_STATUS.UNDERRUN. A cut-through copy clears its forwarded bit only
+when its frame ends bad, so an underrun alone leaves the bit set (the known
+limit in `Cut-through and store-and-forward`_).
 
 Timestamping
 ============
@@ -579,7 +668,8 @@ Residence counter
 Time of day
   48-bit seconds, 30-bit nanoseconds and 16 bits of sub-nanoseconds. It
   advances by the same addend plus, during a slew, the slew increment, and
-  its nanoseconds wrap at 1,000,000,000 into the seconds.
+  its nanoseconds wrap at 1,000,000,000 into the seconds. The 32-bit
+  ``o_tod_ns`` carries the 30-bit nanoseconds with its two upper bits 0.
 
 The reset addend is 2 + 0x9AAAAAAB x 2^-32 ns, the nominal core period of
 2.604167 ns. A new addend applies from the cycle after its write.
@@ -593,9 +683,9 @@ Step
 
 Slew
   TB_CTRL.SLEW increments the step epoch and adds the signed TB_SLEW_NS to
-  the time of day, spread at TB_SLEW_RATE x 2^-16 ns per cycle (a rate of 0
-  means 1 ns per cycle) in the direction of its sign. The last cycle adds
-  the remainder. A new SLEW while one runs replaces the remainder of the
+  the time of day, spread at the rate set in TB_SLEW_RATE (1 ns per cycle
+  after reset) in the direction of its sign. The last cycle adds the
+  remainder. A new SLEW while one runs replaces the remainder of the
   old one. When STEP and SLEW are written together, only the step is made.
 
 Epoch
@@ -724,8 +814,10 @@ Errors and counters
 Each received frame counts in exactly one of RX_GOOD or one error counter of
 its port, the first that applies in this order: RX_TRUNC, RX_OVERSIZE,
 RX_RUNT, RX_ALIGN_ERR, RX_ERR, RX_FCS_ERR. RX_LSDU_ERR, RX_WRONG_LAN,
-RX_OWN_DROP, RX_ADM_DROP and RX_TS_MISMATCH count in addition. A frame that
-is not good is never delivered and never enqueued store-and-forward.
+RX_OWN_DROP, RX_ADM_DROP and RX_TS_MISMATCH count in addition. An LSDU
+error is not in the ordered list, so an HSR-tagged frame whose only fault is
+its LSDU size counts RX_GOOD and RX_LSDU_ERR. A frame that is not good is
+never delivered and never enqueued store-and-forward.
 
 .. list-table::
    :header-rows: 1
@@ -748,12 +840,12 @@ is not good is never delivered and never enqueued store-and-forward.
      - over 2,048 bytes on the wire on a ring port, over 2,038 bytes on the
        interlink
    * - RX_TRUNC
-     - cut by a reset, a disable, a link loss, the stall timeout, an
-       interlink ABORT, an SOF inside an open frame or a bad ``tkeep``
+     - cut by a reset, a disable, a link loss, an interlink ABORT, an SOF
+       inside an open frame or a bad ``tkeep``
    * - RX_TS_MISMATCH
      - SFD pairing mismatch (ring ports only)
    * - RX_LSDU_ERR
-     - HSR-tagged frame in an HSR mode whose LSDU size does not match
+     - HSR-tagged frame whose LSDU size does not match, in any mode
    * - RX_WRONG_LAN
      - DANP frame with a valid RCT of the other LAN
    * - RX_OWN_DROP
@@ -761,14 +853,16 @@ is not good is never delivered and never enqueued store-and-forward.
    * - RX_ADM_DROP
      - frame dropped whole at admission
    * - TX_FRAMES
-     - copies sent to their end, good or bad (on C, frames whose last beat
-       fired)
+     - copies sent, good, bad or cut short by an underrun (on C, frames
+       whose last beat fired)
    * - TX_UNDERRUN
-     - transmit underruns
+     - copies cut short by a transmit underrun (ring ports only)
    * - TX_TAIL_DROP
      - copies refused by a limit or dropped by a transmit reset
    * - TX_BAD
-     - copies sent with an inverted FCS and ``tx_er``
+     - copies whose frame ended bad and that were sent with an inverted
+       FCS and ``tx_er``, including cut-through copies ended by the stall
+       timeout (ring ports only)
    * - DUP_FWD_DISCARD
      - forward copies suppressed by a set forwarded bit
    * - DUP_DELIV_DISCARD
@@ -778,9 +872,11 @@ is not good is never delivered and never enqueued store-and-forward.
    * - UNTAGGED_RX
      - good untagged frames on a ring port in an HSR mode
 
-A link loss in the last few cycles of a frame may be seen either before or
-after its end word, so such a frame counts RX_TRUNC or the error of its own
-status. The tests accept either.
+A ring frame during which ``i_x_link_up`` is low for at least three receive
+clock cycles before ``rx_dv`` falls ends as truncated and counts RX_TRUNC.
+This includes a frame received while the link is down. A link loss closer
+to the end of the frame may or may not be seen, so such a frame counts
+RX_TRUNC or the error of its own status, and the tests accept either.
 
 Ports disabled or down
 ----------------------
@@ -788,8 +884,8 @@ Ports disabled or down
 A disabled receive port ignores its input and counts nothing. A frame open
 when its port is disabled ends as truncated. An enable takes effect at the
 next frame start, which on a ring port comes after ``rx_dv`` has been low
-and on the interlink at the next SOF. A ring port whose link is down ignores its input the
-same way, and a frame open when the link falls ends as truncated. Copies
+and on the interlink at the next SOF. A frame on a ring port whose link is
+down or falls ends as truncated (see `Errors and counters`_). Copies
 already queued to a port whose link goes down are still sent. With C_EN
 low, ``o_s_axis_tready`` is high and beats are discarded uncounted, and
 nothing is delivered to C.
@@ -837,10 +933,11 @@ nothing.
 
 The transition lasts until the last frame in flight at the write has ended,
 at most one maximum frame time at the slowest enabled ring port speed (about
-1.64 ms at 10 Mb/s), plus the flush of at most 4,096 core cycles. An
-interlink sender that stalls in mid-frame lengthens it. A frame that never
-ends (a stopped receive clock with no cut-through reader) holds the
-transition until the port is reset, disabled or loses its link.
+1.64 ms at 10 Mb/s), plus the flush of the duplicate table. An
+interlink sender that stalls in mid-frame lengthens it. A frame whose
+receive clock stops holds the transition until the clock runs again and the
+frame ends, by its own end or by a receive reset, a disable or a link loss.
+The stall timeout does not end it.
 
 Known limit: because the flush empties the duplicate table, a frame whose
 first copy was handled before the transition and whose second copy arrives

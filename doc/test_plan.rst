@@ -8,7 +8,9 @@ by an engineer who has not read the RTL. Where the model and the RTL
 disagree, the specification decides which one is fixed. Expected values come
 from the model or from an independent implementation, never from the design.
 
-The tests below are planned, and the PTP tests wait for their units.
+Tests that exist carry the names they have in the test list and in their
+testbenches. A test marked planned does not exist yet, and the PTP tests
+wait for their units.
 
 Strategy
 ========
@@ -17,52 +19,69 @@ Reference model
 ---------------
 
 The model is a transaction-level C program called over DPI. For every
-stimulus it predicts each egress frame byte for byte, its departure window,
-every interlink delivery with its ``tuser``, every counter and every
-IRQ_STATUS bit at each checkpoint, and, once the transparent clock exists,
-each outgoing correctionField. Where the specification lets an outcome go
-either way (its "order free" cases), the model returns the set of allowed
-outcomes and the scoreboard accepts any of them.
+stimulus it predicts each egress frame byte for byte and whether it ends
+good or bad, the ingress port and class that ``m_tuser_t`` carries with
+every interlink delivery, and every counter at each checkpoint. Where the
+specification lets an outcome go either way (its "order free" cases), the
+test marks the frame and the model accepts each allowed outcome.
+
+The model does not yet predict departure windows, the ingress time fields
+of ``m_tuser_t`` or IRQ_STATUS, and tests that need them read the values
+themselves. Once the transparent clock exists, it will also predict each
+outgoing correctionField.
 
 Testbench tops
 --------------
 
 ``tb_node``
   One node with a GMII/MII PHY model on each ring port (link cut, stopped
-  clock, clock offset in ppm, ``rx_er`` injection), AXI4-Stream models on
-  both interlink directions with random backpressure and gaps, an
-  AXI4-Lite model, and a scoreboard fed by the reference model.
+  clock, clock offset in ppm, ``rx_er`` and odd-nibble injection),
+  AXI4-Stream models on both interlink directions with random
+  backpressure and gaps, an AXI4-Lite model, and a scoreboard fed by the
+  reference model. A test is chosen with ``+TEST``.
 
 ``tb_ring``
-  A ring of four nodes plus a PRP pair (two HSR-PRP RedBoxes joining the
-  ring to PRP LANs A and B, with DANP nodes on the LANs). A parameter turns
-  it into two rings joined by a pair of QuadBoxes. Grandmaster models with
-  seeded delay variation per path join once the PTP units exist.
+  A ring of four DANH nodes and, beside it, a pair of DANP nodes joined by
+  PRP LANs A and B, with a monitor on every link. HSR-PRP RedBoxes joining
+  the ring to the LANs, the QuadBox configuration and grandmaster models
+  are planned.
 
-Unit testbenches exist only for ``bnt_dup`` (``tb_dup``) and ``bnt_bqm``
-(``tb_bqm``), the two hardest units. Everything else is tested at the top.
+``tb_dup`` and ``tb_bqm``
+  Unit testbenches of ``bnt_dup`` and ``bnt_bqm``, the two hardest units.
+  Each keeps its own reference table or queue model. Everything else is
+  tested at the top.
 
-The testbench uses plain classes, mailboxes and tasks. Payloads are sized
+The testbenches use plain classes, mailboxes and tasks. Payloads are sized
 and filled with ``$urandom`` from a seeded generator rather than with
-``randomize()``. Each test runs on fixed seeds with assertions on, in the
-simulator and in Verilator (``--assert``), and once from a random initial
-state of the design in the simulator. Traffic on every ring port is written
-as pcap and decoded by tshark's HSR, PRP and PTP dissectors, which must
-report no malformed frame.
+``randomize()``. Every line of the test list names a test, its testbench, a
+fixed seed and its plusargs, and runs in the simulator with assertions on.
+Lines with ``+RANDOM_STATE`` start the design from a random two-state value
+before reset. Traffic on every port is written as pcap and decoded by
+tshark's HSR, PRP and PTP dissectors, which must report no malformed frame
+and a consistent HSR LSDU size, except for frames the test corrupted on
+purpose. Runs of the same testbenches in Verilator, for coverage, are
+planned.
 
 Assertions
 ----------
 
 Every unit carries concurrent assertions on its handshakes (stability,
 valid held until fire), FIFOs (no overflow, no underflow) and invariants.
-The testbench binds these in addition:
+``tb_node`` adds these:
 
-- AXI4-Stream rules on both interlink directions, ``tuser`` stable from
-  first presentation to fire, SOF only on first beats, ABORT never sent.
-- AXI4-Lite rules on all five channels.
-- ``o_x_tx_en`` low while the transmit crossing is inactive.
-- The two duplicate invariants as concurrent properties (also proved, see
-  `Formal proofs`_).
+- AXI4-Stream stability on both interlink directions (``a_m_axis_hold``,
+  ``a_s_axis_hold``), with ``tuser`` part of the held payload.
+- ``o_s_axis_tready``, ``o_m_axis_tvalid`` and the AXI4-Lite ready signals
+  low in every cycle that follows a cycle of core reset, and ``o_x_tx_en``
+  low likewise after each cycle of transmit reset.
+- ``o_m_axis_tvalid`` known out of reset.
+
+The ``m_axis`` monitor checks SOF on first beats only, ``tuser`` 0 on later
+beats, no ABORT and the ``tkeep`` rules. ``tb_dup`` carries the first
+duplicate invariant as ``a_one_win_per_window``, and ``tb_ring`` checks in
+its scoreboard that no HSR frame leaves a ring link twice for one source and
+sequence number. AXI4-Lite rules on all five channels and a property for the
+second invariant (no node forwards its own frame) are planned.
 
 Sequences do not use ``or``, ``within`` or ``[->N]``, which Verilator does
 not check.
@@ -70,74 +89,72 @@ not check.
 Murphi models
 -------------
 
-Two small models are checked before the ``bnt_dup`` RTL is written, with
-``make model`` outside CI.
+Two small models were checked before the ``bnt_dup`` RTL was written. They
+run with ``make model`` outside CI. Their contents, sizes and run times are
+given in Duplicate-discard models.
 
 ``hsr_rules``
   The HSR and PRP forwarding rules for one duplicate key on a ring of three
-  nodes: an HSR-PRP RedBox pair (LAN A and LAN B) and a DANH or HSR-SAN
-  node that injects with its own sequence number. Links can be cut and an
-  injector can die in mid-frame, leaving a fragment. A message that a
-  state does not expect is an error. It checks that no frame leaves a port
-  twice, that every live destination gets the frame once, that no node
-  forwards its own frame, and that the model never deadlocks. It leaves out
-  every other key (other traffic shows only as the free choice between
-  cut-through and store-and-forward at an idle egress), aging, eviction and
-  frame contents.
+  nodes: an HSR-PRP RedBox pair on LAN A and LAN B and an HSR node that
+  injects with its own sequence number. A ring link can be cut, a RedBox
+  can die in mid-frame or a LAN can lose its copy, one failure per run. A
+  message that a state does not expect is an error. It checks that no good
+  copy leaves a port twice, that every live destination gets the frame
+  once, that no node forwards its own frame, and that the model never
+  deadlocks. It leaves out other keys, aging, eviction and frame contents.
+  It found the frame loss of the first bad-copy rule, which led to the hold
+  rule.
 
 ``dup_pipeline``
-  The ``bnt_dup`` request pipeline, one rule firing per core cycle, with
-  alternating read and write slots, the same-set bypass, the scrubber, the
-  flush and reset, and only the stalls and bypasses the specification
-  states. It is cut down to two skewed ways of two sets, three keys, two of
-  the three bits and a 2-bit age stamp, so that keys collide in a set. A
-  sequential table with the same allocation rule, updated at acceptance,
-  predicts every response. It checks that every response matches, that a
-  key lives in at most one way, and that the pipeline never deadlocks.
+  The ``bnt_dup`` request pipeline as built, one rule firing per core
+  cycle, with alternating read and write slots, the bypass and the scrub.
+  It is cut down to two skewed ways of two sets, three keys, the ``fwd_a``
+  and ``deliv`` bits and a 2-bit age stamp with a forget time of two
+  ticks, and the age clock ticks every four to six cycles. The flush runs
+  once, after reset. A sequential table with the same allocation rule,
+  updated at acceptance, predicts every response. It checks that every
+  response matches, that a key lives in at most one way, that the scrub
+  debt never overflows, and that the pipeline never deadlocks. A flush or
+  reset in mid-traffic is left to ``dup_flush`` and ``dup_reset``.
 
 Idle fields are undefined in both models to keep the state space small. A
-model that runs past five minutes is cut down, and this section then says
-what it leaves out. Each counterexample becomes a directed test.
+model that runs past five minutes is cut down, and Duplicate-discard models
+then says what it leaves out. Each counterexample becomes a directed test.
 
 Formal proofs
 -------------
 
-SymbiYosys proves the two duplicate invariants on ``bnt_dup`` with the
-forwarding decision logic around it, at 4 sets per way, 8-bit MACs and
-4-bit sequence numbers.
-
 ``fv_dup_once``
-  Within the table window no {SA, sequence number} is granted the same
-  ring port twice.
+  SymbiYosys checks ``bnt_dup`` alone with 4 sets per way and full-width
+  keys. The requests use at most four keys, and the age clock is stopped
+  with a forget time other than zero, so every run stays inside the table
+  window. For one key and one bit, both chosen freely, a test-and-set
+  finds the bit clear at most once unless a test-and-clear of that bit was
+  answered in between. The proof is bounded at depth 24 (reset, the flush
+  and about nine requests), and a cover task reaches a second win after a
+  clear. It runs with ``make formal`` outside CI. The same property runs
+  in simulation as ``a_one_win_per_window``.
 
-``fv_no_own_forward``
-  No frame whose SA equals the own MAC is ever granted a ring port.
-
-Each proof is a bounded check of depth 40 cycles, with induction where it
-closes. The depth reached is reported with the result. Each property is
-also written as concurrent SVA and runs in every simulation.
+``fv_no_own_forward`` (planned)
+  No frame whose SA equals the own MAC is granted a ring port. This
+  invariant has no proof yet.
 
 Coverage
 --------
 
-Line and branch coverage is measured in Verilator and must reach 90% of the
-RTL, with every exclusion given a reason beside it. The cover points below
-are covergroups with plain crosses, read from Verilator's coverage data.
+Line and branch coverage will be measured in Verilator and must reach 90% of
+the RTL, with every exclusion given a reason beside it. The cover points
+below will be covergroups with plain crosses, read from Verilator's coverage
+data. Nothing is measured yet.
 
 Mutants
 -------
 
 Thirty one-line faults are drawn once with ``shuf`` over the lines of the
 shipped RTL units, half of them in control logic. A script picks the fault
-of each line from a fixed list of operators:
-
-- invert a condition or swap ``==`` and ``!=``,
-- swap ``<`` and ``<=``, or ``>`` and ``>=``,
-- swap ``&&`` and ``||``, or ``&`` and ``|``,
-- replace a constant by the constant plus or minus one,
-- drop one term of a sum or of a condition,
-- tie the right-hand side of an assignment to 0 or to 1,
-- swap two arms of a conditional.
+of each line from a fixed list of operators: swap ``==`` and ``!=``, swap
+``&&`` and ``||``, turn a comparison strict or non-strict, swap ``+ 1`` and
+``- 1``, swap ``1'b0`` and ``1'b1``, or drop a ``!`` or ``~``.
 
 The rows are kept in one table, with the file, the line, the old text, the
 new text and the test that must catch the fault. The table is committed
@@ -146,40 +163,54 @@ or its line is gone, and later draws only add rows. Each mutant is applied
 to a copy of the RTL and run against its test. A survivor gets a new test or
 is proved equivalent with eqy or mcy. At most two survivors are waived, each
 with a reason. A unit's share of the mutants joins CI in the landing where
-its own tests first pass.
+its own tests first pass. No mutant has been run yet.
 
 CI targets
 ----------
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 84
+   :widths: 16 16 68
 
    * - Target
+     - Where
      - Contents
    * - lint
-     - Verilator ``-Wall`` and slang on each shipped build
-   * - test
-     - every unit and top-level test below that has its units, on fixed
-       seeds, with assertions on
+     - CI
+     - Verilator ``-Wall`` and slang on the node and on the two unit
+       builds
    * - elab
+     - CI
      - synthesis reads the whole design and finds no latch, loop,
        undriven or multiply driven net
-   * - coverage
-     - line, branch and cover points (once every unit runs at the top)
+   * - test
+     - CI
+     - every line of the test list
+   * - model
+     - outside CI
+     - the two Murphi models
    * - formal
-     - ``fv_dup_once`` and ``fv_no_own_forward``
+     - outside CI
+     - ``fv_dup_once`` (about six minutes)
+   * - coverage
+     - planned
+     - line, branch and cover points (once every unit runs at the top)
    * - mutants
+     - planned
      - the mutant table against its tests
 
 Tests
 =====
 
-Each test has a short identifier, used in the design review table, the
-known-issues list and CI. "Top" is the testbench it runs in.
+"Top" is the testbench a test runs in. The design review table and the
+known-issues list use the same names.
 
-Duplicate discard unit
-----------------------
+Duplicate table unit
+--------------------
+
+``tb_dup`` picks one test with ``+TEST`` or runs them all in this order with
+``+TEST=all``, which is how the test list runs it (``dup_unit`` and further
+seeds). Every response is checked against the reference table.
 
 .. list-table::
    :header-rows: 1
@@ -190,72 +221,84 @@ Duplicate discard unit
      - Checks
    * - ``dup_basic``
      - tb_dup
-     - test-and-set of each bit, hit and miss, old bits, responses in order
-       within 8 cycles, ready at most every other cycle
+     - test-and-set of each bit and of all three, hit and miss, old bits,
+       a miss with an empty mask
    * - ``dup_bypass``
      - tb_dup
-     - back-to-back requests on one key and on one set, outcome equal to the
-       serial order
+     - back-to-back requests with valid held high, on one key and on two
+       keys sharing a set, sets and clears mixed
    * - ``dup_clear``
      - tb_dup
-     - test-and-clear of a forwarded bit, then a test-and-set that wins
+     - a twin decided after a cut-through win finds the bit set, a
+       test-and-clear, then a later test-and-set wins, and a test-and-clear
+       that misses allocates nothing
    * - ``dup_age``
      - tb_dup
-     - entry live while fewer than DUP_FORGET ticks have passed, DUP_FORGET
-       0, DUP_TICK 0, tick and forget changed at run time
+     - probes around the end of random forget times, DUP_FORGET 0, the age
+       clock stopped with DUP_TICK 0 and started again
    * - ``dup_wrap``
      - tb_dup
-     - sequence wrap against an aged entry, age-stamp wrap, scrubber pass
-       within 512 ticks
+     - sequence wrap against aged entries, probes after a whole age-stamp
+       period with random traffic, a short forget time probed one stamp
+       period later
    * - ``dup_evict``
      - tb_dup
-     - five and more keys on one set in every way, invalid and aged entries
+     - seven keys that share a set in every way, invalid and aged entries
        taken first, then the oldest evicted
    * - ``dup_flush``
      - tb_dup
-     - flush invalidates every entry within 4,096 cycles, requests during
-       the flush
+     - a request offered with a flush waits for it, none accepted during
+       the flush, busy for no more than 4,096 cycles
+   * - ``dup_reset``
+     - tb_dup
+     - reset with requests in flight, then an empty table
    * - ``dup_random``
      - tb_dup
-     - random keys, masks and operations against the model
+     - random keys, masks and operations, with new tick and forget times
+       and a flush every 1,500 requests
 
 Buffer and queue unit
 ---------------------
+
+``tb_bqm`` runs one sequence of phases on every seed (``bqm_unit`` and
+further seeds). A queue model checks every copy for order within its queue,
+strict priority between queues, its descriptor, its words and whether it
+ends good or bad. After each phase the traffic drains and every cell must be
+free again.
 
 .. list-table::
    :header-rows: 1
    :widths: 20 10 70
 
-   * - Test
+   * - Phase
      - Top
      - Checks
-   * - ``bqm_tdm``
+   * - random
      - tb_bqm
-     - one access per client every eight cycles, full rate on all clients
-       at once
-   * - ``bqm_admit``
+     - mixed multi-copy traffic from all four writers, cut-through and
+       store-and-forward, random reader backpressure
+   * - small limits
      - tb_bqm
-     - 16-cell reservation at the first word, admission drop, unused cells
-       returned
-   * - ``bqm_limits``
+     - queue frame limit and port cell limit, tail drops, limits lowered
+       below the occupancy drop nothing already queued
+   * - full buffer
      - tb_bqm
-     - queue frame limit, port cell limit, tail drop, limit lowered below
-       the occupancy
-   * - ``bqm_prio``
+     - readers stopped until admission drops start, admission with one
+       maximum frame in reserve
+   * - flush
      - tb_bqm
-     - strict priority, transit before local, FIFO within a queue
-   * - ``bqm_cut``
+     - egress flush under traffic drops every queued copy
+   * - stall, stall 100M
      - tb_bqm
-     - cut-through reader never passes the writer, at each writer speed
-   * - ``bqm_stall``
+     - writer stalls under cut-through readers at 1 Gb/s and 100 Mb/s, each
+       waiting copy ended bad by the stall timeout
+   * - reset in traffic
      - tb_bqm
-     - stall timeout of four word times per speed ends the frame truncated
-   * - ``bqm_flush``
+     - reset in mid-traffic, every cell free after it, then traffic again
+   * - ``bqm_tdm`` (planned)
      - tb_bqm
-     - egress flush drops every queued copy and counts tail drops
-   * - ``bqm_leak``
-     - tb_bqm
-     - random multi-copy traffic, every cell free again at the end
+     - one access per client every eight cycles with all clients at full
+       rate
 
 Node
 ----
@@ -267,153 +310,129 @@ Node
    * - Test
      - Top
      - Checks
-   * - ``node_smoke``
+   * - ``basic_danh``
      - tb_node
-     - ID and VERSION, one frame each way in DANH
-   * - ``node_regs``
+     - DANH frames each way, directed and then a random mix of lengths,
+       addresses, VLAN tags and priorities, with every egress idle at each
+       decision. The test list also runs it with clock offsets of plus and
+       minus 100 ppm and from a random initial state
+   * - ``danp``
+     - tb_node
+     - DANP twins one after the other and side by side, first copy
+       delivered with the RCT removed, wrong LAN, no RCT, own SA, not
+       addressed, interlink frames with the RCT appended to both LANs
+   * - ``hsr_modes``
+     - tb_node
+     - HSR-SAN proxy learning, proxied SA dropped, proxied DA not
+       forwarded. HSR-PRP injection keeping the RCT number, the twin from
+       the ring neither forwarded nor delivered, an injection after its
+       twin sent only to the port whose bit is clear, delivery with an RCT
+       of the own LAN, own NetId, LAN B
+   * - ``filter``
+     - tb_node
+     - MCAST entries and VALID, ALL_MULTI, PROMISC, own and other unicast,
+       ``wstrb`` on MAC_LO
+   * - ``classes_1000``, ``classes_100``, ``classes_10``
+     - tb_node
+     - every frame class on ring and interlink ingress at one speed, with
+       and without VLAN, untagged ring frames, lengths from 60 to 2,044
+       bytes on the ring and up to 2,038 on the interlink (fewer at the
+       lower speeds), tag edits and padding
+   * - ``rx_errors``
+     - tb_node
+     - FCS, ``rx_er``, runt, oversize and LSDU mismatch at 1 Gb/s in DANH,
+       each followed by a good frame, interlink ABORT, runt, oversize and
+       ``tkeep``, odd nibble, FCS and ``rx_er`` at 100 Mb/s, IRQ RX_ERROR
+   * - ``latency``
+     - tb_node
+     - SFD in to SFD out at 1 Gb/s with an idle egress, lengths 60 to 75
+       and up to 2,044 bytes, plain, supervision, PTP event and PTP
+       general frames, with and without VLAN, each under 600 ns
+   * - ``backpressure``
+     - tb_node
+     - random ``m_axis`` backpressure with nothing lost, a stalled
+       interlink against QUEUE_FRAME_LIMIT (tail drops), and until the
+       buffer fills (admission drops), every missing frame explained by the
+       counters
+   * - ``resets``
+     - tb_node
+     - core, A rx, A tx, B rx and B tx reset alone in mid-traffic, a
+       register read in the first cycle after the core reset with an
+       interlink frame already waiting, copies arriving for a port during
+       its transmit reset, then a burst checked strictly
+   * - ``corner``
+     - tb_node
+     - link cut in mid-forward (the copy on B leaves bad), stopped receive
+       clock in mid-forward, sequence wrap against aged entries at a short
+       forget time, 100 Mb/s into 1 Gb/s store-and-forward with a bad frame
+       left behind
+   * - ``interlink``
+     - tb_node
+     - reboot hold from the first cycle after reset with REBOOT_HOLD, a
+       stray beat without SOF, SOF inside an open frame, ABORT, bad
+       ``tkeep``, C_EN low
+   * - ``mode_change``
+     - tb_node
+     - DANH to DANP, DANP to DANH and DANH to HSR-PRP under ring traffic,
+       then strict traffic in the new mode
+   * - ``twin_hold``
+     - tb_node
+     - hold rule in HSR-PRP: the ring copy of a twin RedBox is cut through
+       from A to B while the LAN copy of the same key arrives on C. With a
+       bad fragment on the ring and the LAN copy ending during the
+       fragment, during its tail on B or after it, B sends the fragment
+       bad and then one good copy. With a complete ring copy B sends it
+       once and the injection is dropped. A gets exactly one copy in every
+       case, and the counters match the model
+   * - ``node_regs`` (planned)
      - tb_node
      - reset value and access type of every register, ``wstrb``, unmapped
        and unaligned addresses, AW and W in either order and together, read
        and write of one register in one cycle, B and R backpressure
-   * - ``node_counters``
+   * - ``node_counters`` (planned)
      - tb_node
-     - every counter and its ordering rule, read in the event cycle, clear
-       against an event, wrap (counter preloaded by the testbench)
-   * - ``node_irq``
+     - read in the event cycle, clear against an event, wrap
+   * - ``node_irq`` (planned)
      - tb_node
      - each IRQ_STATUS source, enable, W1C against a new event
-   * - ``node_classes``
+   * - ``node_inject`` (planned)
      - tb_node
-     - every frame class with and without VLAN and HSR tag, priorities,
-       RUNT class
-   * - ``node_filter``
+     - own sequence numbers (start, use, wrap), three bits set by an
+       injection, its copy returning from the ring neither forwarded nor
+       delivered
+   * - ``node_lsdu`` (planned)
      - tb_node
-     - own MAC, broadcast, MCAST entries and VALID, ALL_MULTI, PROMISC
-   * - ``node_fwd_danh``
+     - LSDU mismatch in DANP and HSR-PRP, store-and-forward and
+       cut-through, and on the interlink
+   * - ``node_stall`` (planned)
      - tb_node
-     - DANH ring rules: own drop, forward exceptions, delivery with tag
-       removal, untagged frames, PDELAY consumed
-   * - ``node_fwd_danp``
-     - tb_node
-     - DANP rules: first copy delivered, wrong LAN, no RCT, own drop
-   * - ``node_fwd_san``
-     - tb_node
-     - HSR-SAN: proxy learning, proxied SA dropped, proxied DA not
-       forwarded, full table
-   * - ``node_fwd_prp``
-     - tb_node
-     - HSR-PRP: own NetId not delivered, RCT appended on delivery,
-       injection keeping the RCT number and path, forwarded bits tested
-   * - ``node_inject``
-     - tb_node
-     - interlink injection in each mode, own sequence numbers (start, use,
-       wrap), three bits set, both copies one number
-   * - ``node_edits``
-     - tb_node
-     - tag insert and removal, RCT append and removal, padding, VLAN
-       placement, longest frames (2,038 bytes in, 2,048 on the wire)
-   * - ``node_rx_errors``
-     - tb_node
-     - FCS, ``rx_er``, alignment, runt, oversize and truncation at each
-       speed, one counter per frame in the stated order
-   * - ``node_lsdu``
-     - tb_node
-     - LSDU mismatch counted and not forwarded store-and-forward, and a
-       cut-through copy ends bad
-   * - ``node_axis_rx``
-     - tb_node
-     - ``tkeep`` patterns, ABORT, runt and oversize, C_EN low, random
-       backpressure
-   * - ``node_axis_sof``
-     - tb_node
-     - core reset in mid-frame on ``s_axis``, sender abandoning a frame
-       without ``tlast``, SOF inside an open frame, with no partial frame
-       injected
-   * - ``node_axis_tx``
-     - tb_node
-     - SOF and ``m_tuser_t`` layout, ``tuser`` held while stalled, random
-       ``tready``
-   * - ``node_cut_through``
-     - tb_node
-     - cut-through only with an idle egress and equal speeds, and 100 Mb/s
-       ingress into an idle 1 Gb/s egress goes store-and-forward
-   * - ``node_cut_bad_clear``
-     - tb_node
-     - a cut-through copy that ends bad clears its forwarded bit, and a
-       later good copy from the interlink or the other ring port uses the
-       port
-   * - ``node_cut_bad_overlap``
-     - tb_node
-     - a good copy decided while the bad copy is still being sent is
-       discarded (the listed limit)
-   * - ``node_stall``
-     - tb_node
-     - stopped receive clock during cut-through at each speed: RX_TRUNC,
-       copy ends with inverted FCS and ``tx_er``, underrun counted when the
-       egress runs dry first
-   * - ``node_tail_drop``
+     - stopped receive clock during cut-through at 100 and 10 Mb/s, the
+       frame judged by its own end status after the timeout
+   * - ``node_tail_drop`` (planned)
      - tb_node
      - a tail-dropped store-and-forward copy sets no bit, and its twin
        passes
-   * - ``node_adm_drop``
-     - tb_node
-     - interlink stalled until the buffer fills, admission drops counted,
-       ring transit keeps flowing
-   * - ``node_prio``
+   * - ``node_prio`` (planned)
      - tb_node
      - strict priority, transit before local, DEFAULT_PCP, PTP and
        supervision at 7
-   * - ``node_port_enable``
+   * - ``node_port_enable`` (planned)
      - tb_node
-     - disabled and down ports get no copies and count nothing, disable
-       and link loss in mid-frame, enable in mid-frame, speed change while
-       disabled
-   * - ``node_latency``
-     - tb_node
-     - SFD in to SFD out at 1 Gb/s with an idle egress for every length
-       from 60 to 2,044 bytes and every class, under 600 ns
-   * - ``node_line_rate``
+     - disabled and down ports get no copies, disable and link loss in
+       mid-frame, enable in mid-frame, speed change while disabled
+   * - ``node_line_rate`` (planned)
      - tb_node
      - minimum frames at line rate on both ring ports, every delivery
-       reaches the interlink, nothing dropped
-   * - ``node_reset_core``
-     - tb_node
-     - core reset in mid-traffic: no stale or good-FCS garbage on any port,
-       tables empty, frames arriving during the table flush delayed and not
-       dropped, register access in the first cycle after the reset
-   * - ``node_reset_rx``
-     - tb_node
-     - each receive reset alone in mid-frame: RX_TRUNC, cut-through copy
-       ends bad and clears its bit, first frame 32 port cycles after the
-       reset received whole
-   * - ``node_reset_tx``
-     - tb_node
-     - each transmit reset alone in mid-frame: ``tx_en`` low, queued copies
-       counted as tail drops, bits cleared, first copy after the crossing
-       is active sent whole
-   * - ``node_ts_pairing``
+       reaches the interlink
+   * - ``node_ts_pairing`` (planned)
      - tb_node
      - receive reset, core reset and stopped clock in mid-frame, then the
        ingress times of the following frames, RX_TS_MISMATCH and zero
        times on a mismatch
-   * - ``node_reboot_hold``
-     - tb_node
-     - ``tready`` low and REBOOT_HOLD high for REBOOT_CYCLES after a core
-       reset whatever C_EN holds, ring traffic not held, own numbers
-       restart at 0
-   * - ``node_mode_change``
-     - tb_node
-     - transitions in each direction under traffic, MODE_DROP, BUSY and
-       DONE, MODE_DONE interrupt, write during BUSY, write that changes
-       nothing
-   * - ``node_random``
+   * - ``node_random`` (planned)
      - tb_node
      - long random traffic in every mode with errors, backpressure and
-       register writes, against the model
-   * - ``node_random_init``
-     - tb_node
-     - random initial state, then reset: every control output known, and
-       ``node_smoke`` passes
+       register writes
 
 Time base
 ---------
@@ -425,23 +444,23 @@ Time base
    * - Test
      - Top
      - Checks
-   * - ``time_addend``
+   * - ``time_addend`` (planned)
      - tb_node
      - residence counter and time of day rate, ns wrap into seconds, addend
        change
-   * - ``time_step``
+   * - ``time_step`` (planned)
      - tb_node
      - exact stepped value within 4 cycles, epoch, snapshot coherent, STEP
        with SNAPSHOT and with SLEW
-   * - ``time_slew``
+   * - ``time_slew`` (planned)
      - tb_node
-     - positive and negative slew, rate 0, slew replaced, slew ended by a
-       step
-   * - ``time_pulses``
+     - positive and negative slew, rates 0, 0x10000 and above, slew
+       replaced, slew ended by a step
+   * - ``time_pulses`` (planned)
      - tb_node
      - 1PPS and 4.8 kHz sampling instants and widths, enables, re-aim after
        a step
-   * - ``time_step_inflight``
+   * - ``time_step_inflight`` (planned)
      - tb_node
      - step and slew while frames are in flight, with ``m_tuser`` times
        following the epoch rule
@@ -456,51 +475,46 @@ Ring
    * - Test
      - Top
      - Checks
-   * - ``ring_basic``
+   * - ``ring``
      - tb_ring
-     - every frame delivered once to each addressee, own frames removed,
-       nothing circulates
-   * - ``ring_path_cut``
-     - tb_ring
-     - minimum frames at line rate both ways, a link cut mid-run and a
-       frame truncated mid-forward: nothing lost, every frame on the
-       interlink exactly once
-   * - ``ring_wrap``
+     - minimum frames injected on every ring node at about line rate per
+       link, ring link 1 cut in mid-run, and the DANP pair with LAN A cut:
+       every frame reaches each other interlink exactly once, no HSR frame
+       leaves a ring link twice, and every capture decodes cleanly
+   * - ``ring_wrap`` (planned)
      - tb_ring
      - sequence wrap against aged entries at a short forget time
-   * - ``ring_redbox_fragment``
+   * - ``ring_redbox_fragment`` (planned)
      - tb_ring
-     - HSR-PRP RedBox pair, one loses power in mid-injection, and the good copy
-       from its twin still reaches every ring node
-   * - ``ring_reboot_seq``
+     - HSR-PRP RedBox pair, one loses power in mid-injection, and the good
+       copy from its twin still reaches every ring node
+   * - ``ring_reboot_seq`` (planned)
      - tb_ring
-     - a node injecting at 4.8 kHz is reset, and after the hold its new frames
-       are delivered by every other node
-   * - ``ring_san_proxy_full``
+     - a node injecting at 4.8 kHz is reset, and after the hold its new
+       frames are delivered by every other node
+   * - ``ring_san_proxy_full`` (planned)
      - tb_ring
-     - HSR-SAN with 65 sources behind the interlink: returning frames are
+     - HSR-SAN with 65 sources behind the interlink, returning frames
        never delivered back to the interlink
-   * - ``ring_mode_change``
+   * - ``ring_mode_change`` (planned)
      - tb_ring
      - one node changes mode in a live ring
-   * - ``ring_pcap``
-     - tb_ring
-     - every ring frame decoded by tshark's dissectors with no malformed
-       warning
-   * - ``quad_skew``
+   * - ``quad_skew`` (planned)
      - tb_ring
      - two QuadBoxes with skewed delays, no frame leaves a port twice
-   * - ``quad_backpressure``
+   * - ``quad_backpressure`` (planned)
      - tb_ring
-     - random backpressure on the joined interlinks, AXI4-Stream
-       assertions, no loss and no duplicate
-   * - ``quad_reset_mid_frame``
+     - random backpressure on the joined interlinks, no loss and no
+       duplicate
+   * - ``quad_reset_mid_frame`` (planned)
      - tb_ring
      - either node of a QuadBox reset in mid-frame, no corrupt frame with a
        valid FCS on any ring
 
 PTP (units not yet implemented)
 -------------------------------
+
+Every test below is planned.
 
 .. list-table::
    :header-rows: 1
@@ -547,8 +561,8 @@ PTP (units not yet implemented)
        Follow_Up goes only to its own port and carries its own time
    * - ``ptp_gm_interlink``
      - tb_ring
-     - grandmaster behind the interlink is selected and followed, and the sampling
-       pulse stays within target
+     - grandmaster behind the interlink is selected and followed, and the
+       sampling pulse stays within target
    * - ``sup_basic``
      - tb_ring
      - supervision frames sent and read, node table counters
@@ -556,8 +570,9 @@ PTP (units not yet implemented)
 Cover points
 ============
 
-Each cover point is a covergroup or a cross of them. The covering tests are
-those above whose checks name the same feature.
+Each cover point will be a covergroup or a cross of them, and none is
+measured yet. The covering tests are those above whose checks name the same
+feature.
 
 .. list-table::
    :header-rows: 1
@@ -581,8 +596,8 @@ those above whose checks name the same feature.
        RX_FCS_ERR, RX_LSDU_ERR, RX_WRONG_LAN, RX_OWN_DROP, RX_ADM_DROP,
        RX_TS_MISMATCH, and two errors in one frame
    * - truncation cause
-     - receive reset, core reset, disable, link loss, stall timeout,
-       ABORT, SOF in an open frame, bad ``tkeep``
+     - receive reset, core reset, disable, link loss, ABORT, SOF in an open
+       frame, bad ``tkeep``
    * - reset per domain in mid-traffic
      - core, A rx, B rx, A tx, B tx, each in mid-frame, between frames and
        with an access in the first cycle after
@@ -590,8 +605,11 @@ those above whose checks name the same feature.
      - cut-through, store-and-forward on busy egress, store-and-forward on
        speed mismatch, interlink, local
    * - cut-through end
-     - good, bad FCS, stall truncation, underrun, LSDU mismatch, transmit
+     - good, bad FCS, stall timeout, underrun, LSDU mismatch, transmit
        reset
+   * - hold rule
+     - waiting copy sent after a bad end, waiting copy dropped after a good
+       end, store-and-forward copy and injection waiting
    * - tail drop
      - queue frame limit, port cell limit, transmit reset
    * - admission drop
