@@ -53,3 +53,25 @@ elab:
 	  $(addprefix --ours ,$(shell cat $(MACROS_F))) -f $(NODE_F) > $(BUILD)/elab/lint.log 2>&1 \
 	  || { cat $(BUILD)/elab/lint.log; exit 1; }
 	@cat $(BUILD)/elab/lint.log
+
+# ---------------------------------------------------------------------------
+# MUTANTS
+# ---------------------------------------------------------------------------
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_IDS   := $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' $(MUTANT_TABLE) 2>/dev/null)
+
+.PHONY: mutants
+
+mutants:
+	@rm -rf $(BUILD)/mutants; mkdir -p $(BUILD)/mutants
+	@test -s $(MUTANT_TABLE) || { echo "no mutant table $(MUTANT_TABLE)"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix mutant-,$(MUTANT_IDS)) || true
+	@python3 dv/mutants/tally.py $(BUILD)/mutants $(MUTANT_TABLE)
+
+mutant-%: force
+	@mkdir -p $(BUILD)/mutants/$*; \
+	python3 dv/mutants/apply.py $(MUTANT_TABLE) $* $(BUILD)/mutants/$*/tree; \
+	test -e $(BUILD)/mutants/$*/stale && exit 0; \
+	name=$$(awk -F'\t' -v id=$* '$$1 == id {print $$7}' $(MUTANT_TABLE)); \
+	$(MAKE) --no-print-directory -C $(BUILD)/mutants/$*/tree test-$$name BUILD=build JOBS=1 > /dev/null 2>&1; \
+	echo "$* $$name done"
