@@ -1,0 +1,47 @@
+#!/usr/bin/env python3
+"""Classify each mutant run and print the tally.
+
+A mutant is killed only by a failing check at run time (a test error, a failed
+assertion or the cycle watchdog). A build error or a wall-clock time-out is no
+kill.
+"""
+import pathlib
+import re
+import sys
+
+RUNTIME_FAIL = re.compile(r"FAILED|ERROR:|ProcAssertFail|watchdog", re.IGNORECASE)
+BUILD_FAIL = re.compile(r":\d+: error:|: syntax error")
+
+
+def classify(run_dir: pathlib.Path) -> str:
+    if (run_dir / "stale").exists():
+        return "stale"
+    results = list(run_dir.glob("tree/build/test/*/result"))
+    if not results:
+        return "norun"
+    status = results[0].read_text().split()[2]
+    log = (results[0].parent / "sim.log").read_text(errors="replace")
+    if status == "PASS":
+        return "survived"
+    if BUILD_FAIL.search(log) and not RUNTIME_FAIL.search(log):
+        return "nobuild"
+    if RUNTIME_FAIL.search(log):
+        return "killed"
+    return "timeout"
+
+
+def main() -> int:
+    out_dir, table = pathlib.Path(sys.argv[1]), pathlib.Path(sys.argv[2])
+    rows = [line.split("\t") for line in table.read_text().splitlines()
+            if line and not line.startswith("#")]
+    counts = {}
+    for row in rows:
+        verdict = classify(out_dir / row[0])
+        counts[verdict] = counts.get(verdict, 0) + 1
+        print(f"{row[0]}  {verdict:9} {row[6]:16} {row[1]}:{row[2]}  {row[4]}  ->  {row[5]}")
+    print("mutants: " + ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
+    return 0 if set(counts) <= {"killed"} else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
