@@ -87,6 +87,15 @@ module bnt_bqm
   logic [NUM_EGRESS-1:0][QLIM_W-1:0] pframes_r;
   logic [NUM_EGRESS-1:0][DROP_W-1:0] drop_pend_r;
   port_e rsv_drop_port_r;
+  logic charge_valid_r;  // accepted reservation not yet in the counters
+  port_e charge_port_r;
+  logic [QUEUE_W-1:0] charge_queue_r;
+  logic [NCELL_W-1:0] charge_cells_r;
+  logic [NUM_EGRESS-1:0][NUM_QUEUES-1:0][QLIM_W-1:0] qframes;  // counts with the charge
+  logic [NUM_EGRESS-1:0][QLIM_W-1:0] pcells;
+  logic [NUM_EGRESS-1:0][QLIM_W-1:0] pframes;
+  logic [NUM_EGRESS-1:0][NUM_QUEUES-1:0] queue_room;
+  logic [NUM_EGRESS-1:0][LIMIT_W-1:0] cell_room;
 
   logic [QUEUE_W-1:0] rsv_queue;
   logic [NCELL_W-1:0] rsv_cells;
@@ -203,8 +212,8 @@ module bnt_bqm
     rsv_room  = 1'b0;
     for (int p = 0; p < NUM_EGRESS; p++) begin
       if (i_rsv_req.port == port_e'(p)) begin
-        rsv_room = !i_egress_flush[p] && (qframes_r[p][rsv_queue] < i_cfg.queue_frame_limit)
-            && ((LIMIT_W'(pcells_r[p]) + LIMIT_W'(rsv_cells)) <= LIMIT_W'(i_cfg.port_cell_limit));
+        rsv_room = !i_egress_flush[p] && queue_room[p][rsv_queue]
+            && !cell_room[p][QLIM_W] && (QLIM_W'(rsv_cells) <= cell_room[p][QLIM_W-1:0]);
       end
     end
     rsv_accept  = i_rsv_valid && rsv_room && !rsv_full;
@@ -273,7 +282,39 @@ module bnt_bqm
   // LIMIT COUNTERS
   // ---------------------------------------------------------------------------
   // Queue frames are held from reservation to dequeue, port cells from
-  // reservation to the end of the read.
+  // reservation to the end of the read. An accepted reservation is registered and
+  // charged to the counters a cycle later, which keeps the late request off the
+  // counter adders. Every reader takes the counts with that charge added, so the
+  // admission sees the same numbers as with an immediate charge.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      charge_valid_r <= 1'b0;
+      charge_port_r  <= PORT_A;
+      charge_queue_r <= '0;
+      charge_cells_r <= '0;
+    end else begin
+      charge_valid_r <= rsv_accept;
+      charge_port_r  <= i_rsv_req.port;
+      charge_queue_r <= rsv_queue;
+      charge_cells_r <= rsv_cells;
+    end
+  end
+
+  // counts and headroom
+  always_comb begin
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      logic charge;
+      charge     = charge_valid_r && (charge_port_r == port_e'(p));
+      pcells[p]  = pcells_r[p] + (charge ? QLIM_W'(charge_cells_r) : '0);
+      pframes[p] = pframes_r[p] + QLIM_W'(charge);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        qframes[p][q] = qframes_r[p][q] + QLIM_W'(charge && (charge_queue_r == QUEUE_W'(q)));
+        queue_room[p][q] = qframes[p][q] < i_cfg.queue_frame_limit;
+      end
+      cell_room[p] = {1'b0, i_cfg.port_cell_limit} - {1'b0, pcells[p]};
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       qframes_r <= '0;
@@ -283,14 +324,11 @@ module bnt_bqm
       for (int p = 0; p < NUM_EGRESS; p++) begin
         logic [QLIM_W-1:0] cells;
         logic [QLIM_W-1:0] frames;
-        cells  = pcells_r[p];
-        frames = pframes_r[p];
+        cells  = pcells[p];
+        frames = pframes[p];
         for (int q = 0; q < NUM_QUEUES; q++) begin
           logic [QLIM_W-1:0] count;
-          count = qframes_r[p][q];
-          if (rsv_accept && (i_rsv_req.port == port_e'(p)) && (rsv_queue == QUEUE_W'(q))) begin
-            count = count + 1'b1;
-          end
+          count = qframes[p][q];
           if (give_back && (open_entry.req.port == port_e'(p)) && (open_queue == QUEUE_W'(q))) begin
             count = count - 1'b1;
           end
@@ -298,10 +336,6 @@ module bnt_bqm
             count = count - 1'b1;
           end
           qframes_r[p][q] <= count;
-        end
-        if (rsv_accept && (i_rsv_req.port == port_e'(p))) begin
-          cells  = cells + QLIM_W'(rsv_cells);
-          frames = frames + 1'b1;
         end
         if (give_back && (open_entry.req.port == port_e'(p))) begin
           cells  = cells - QLIM_W'(open_cells);
@@ -321,7 +355,7 @@ module bnt_bqm
 
   always_comb begin
     for (int p = 0; p < NUM_EGRESS; p++) begin
-      o_egress_idle[p] = (pframes_r[p] == '0) && !busy[p];
+      o_egress_idle[p] = (pframes[p] == '0) && !busy[p];
     end
   end
 
@@ -390,6 +424,11 @@ module bnt_bqm
     i_rsv_valid && !i_rsv_req.desc.cut |-> i_rsv_req.desc.len <= LEN_W'(MAX_FRAME_BYTES))
   else $error("store-and-forward copy longer than the buffer frame");
 
+  a_charge_egress_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    charge_valid_r |-> charge_port_r != PORT_LOCAL)
+  else $error("charge for a port that is not an egress");
+
   a_rsv_done_timing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsv_valid |=> o_rsv_done)
   else $error("reservation answer late");
@@ -397,11 +436,11 @@ module bnt_bqm
   for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_count_check
     a_port_cells_floor :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cells_ret[p] |-> pcells_r[p] >= QLIM_W'(cells_ret_count[p]))
+      cells_ret[p] |-> pcells[p] >= QLIM_W'(cells_ret_count[p]))
     else $error("port %0d cell count underflow", p);
 
     a_port_frames_floor :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) deq[p] |-> pframes_r[p] != '0)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) deq[p] |-> pframes[p] != '0)
     else $error("port %0d frame count underflow", p);
 
     a_drop_pend :

@@ -22,6 +22,7 @@ module bnt_time_base
   localparam int RES_HI_W = RES_W - RES_LO_W;
   localparam int SLEW_W = 48;  // slew remainder in 2^-16 ns
   localparam int RATE_W = 17;
+  localparam int SLEW_HI_W = SLEW_W - RATE_W;
   localparam int EPOCH_PIPE = 5;
   localparam int STEP_EPOCH_AT = 2;  // cycles from strobe to the visible step
   localparam int SLEW_EPOCH_AT = 5;  // cycles from strobe to the first visible slew
@@ -32,35 +33,53 @@ module bnt_time_base
   // ---------------------------------------------------------------------------
   // SLEW
   // ---------------------------------------------------------------------------
-  logic [SLEW_W-1:0] slew_left_r;
-  logic              slew_neg_r;
-  logic [RATE_W-1:0] slew_rate;
-  logic [  SLEW_W:0] slew_diff;
-  logic [RATE_W-1:0] slew_step_nxt;
-  logic [RATE_W-1:0] slew_step_r;
-  logic              slew_neg_step_r;
-  logic [      31:0] slew_mag;
+  // The remainder is kept as a high part, a low part as wide as the rate and a borrow
+  // that the high part still owes. Only the low part is compared with the rate, which
+  // keeps the full-width borrow chain off the path from the rate register. At the last
+  // step the high part less its borrow is already zero, so only the low part and the
+  // borrow are cleared.
+  logic [SLEW_HI_W-1:0] slew_hi_r;
+  logic [   RATE_W-1:0] slew_lo_r;
+  logic                 slew_borrow_r;  // owed by slew_hi_r
+  logic                 slew_neg_r;
+  logic [   RATE_W-1:0] slew_rate;
+  logic [     RATE_W:0] slew_lo_diff;
+  logic                 slew_hi_last;
+  logic                 slew_last;
+  logic [   RATE_W-1:0] slew_step_nxt;
+  logic [   RATE_W-1:0] slew_step_r;
+  logic                 slew_neg_step_r;
+  logic [         31:0] slew_mag;
 
   assign slew_rate = i_cfg.tb_slew_rate == '0 ? RATE_W'(1 << 16) : RATE_W'(i_cfg.tb_slew_rate);
-  assign slew_diff = {1'b0, slew_left_r} - (SLEW_W + 1)'(slew_rate);
-  assign slew_step_nxt = slew_diff[SLEW_W] ? RATE_W'(slew_left_r) : slew_rate;
+  assign slew_lo_diff = {1'b0, slew_lo_r} - {1'b0, slew_rate};
+  assign slew_hi_last = slew_borrow_r ? (slew_hi_r == SLEW_HI_W'(1)) : (slew_hi_r == '0);
+  assign slew_last = slew_hi_last && slew_lo_diff[RATE_W];
+  assign slew_step_nxt = slew_last ? slew_lo_r : slew_rate;
   assign slew_mag = i_cfg.tb_slew_ns[31] ? 32'(-i_cfg.tb_slew_ns) : 32'(i_cfg.tb_slew_ns);
 
   // A new slew replaces the one in progress, and a step cancels it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slew_left_r     <= '0;
+      slew_hi_r       <= '0;
+      slew_lo_r       <= '0;
+      slew_borrow_r   <= 1'b0;
       slew_neg_r      <= 1'b0;
       slew_step_r     <= '0;
       slew_neg_step_r <= 1'b0;
     end else begin
       if (i_cfg.tb_step) begin
-        slew_left_r <= '0;
+        slew_hi_r     <= '0;
+        slew_lo_r     <= '0;
+        slew_borrow_r <= 1'b0;
       end else if (i_cfg.tb_slew) begin
-        slew_left_r <= {slew_mag, 16'h0};
-        slew_neg_r  <= i_cfg.tb_slew_ns[31];
+        {slew_hi_r, slew_lo_r} <= {slew_mag, 16'h0};
+        slew_borrow_r          <= 1'b0;
+        slew_neg_r             <= i_cfg.tb_slew_ns[31];
       end else begin
-        slew_left_r <= slew_diff[SLEW_W] ? '0 : slew_diff[SLEW_W-1:0];
+        slew_hi_r     <= slew_hi_r - SLEW_HI_W'(slew_borrow_r);
+        slew_lo_r     <= slew_last ? '0 : slew_lo_diff[RATE_W-1:0];
+        slew_borrow_r <= slew_lo_diff[RATE_W] && !slew_hi_last;
       end
       slew_step_r     <= (i_cfg.tb_step || i_cfg.tb_slew) ? '0 : slew_step_nxt;
       slew_neg_step_r <= slew_neg_r;
@@ -260,6 +279,8 @@ module bnt_time_base
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_slew_borrow_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slew_borrow_r |-> slew_hi_r != '0);
   a_ns_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ns_r < NS_PER_SEC[NS_W-1:0]);
   a_inc_positive :
