@@ -48,8 +48,9 @@ module bnt_fwd
 
   localparam int NUM_IN = 3;  // A, B, C
   localparam int REBOOT_W = (REBOOT_CYCLES > 1) ? $clog2(REBOOT_CYCLES + 1) : 1;
-  // frames between header decision and release: contexts, end slots, issue, result queue
-  localparam int FLIGHT_MAX = NUM_IN * (CTX_DEPTH + 1) + RES_DEPTH + 2;
+  // frames between header decision and release: contexts, end slots, issue,
+  // result queue and the hold slots
+  localparam int FLIGHT_MAX = NUM_IN * (CTX_DEPTH + 1) + RES_DEPTH + 2 + NUM_RING;
   localparam int FLIGHT_W = $clog2(FLIGHT_MAX + 1);
   localparam int SETTLE_CYCLES = 2;  // request to busy delay of the duplicate table
 
@@ -327,6 +328,7 @@ module bnt_fwd
       .i_dup_req_ready (i_dup_req_ready),
       .i_dup_rsp       (i_dup_rsp),
       .i_dup_rsp_valid (i_dup_rsp_valid),
+      .i_dup_flush     (o_dup_flush),
       .i_cut_end       (i_cut_end),
       .i_cut_end_bad   (i_cut_end_bad),
       .i_cut_end_sa    (i_cut_end_sa),

@@ -4,7 +4,10 @@ module bnt_fwd_commit
   import bnt_fwd_pkg::*;
 #(
     parameter int DUP_FIFO_DEPTH = 4,
-    parameter int PEND_DEPTH = 8
+    parameter int PEND_DEPTH = 8,
+    // A cut-through copy dropped by a transmit reset never reports its end, so
+    // its key is let go after the longest frame at 10 Mb/s, with margin.
+    parameter int CUT_TIMEOUT_CYCLES = 1_048_575
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
@@ -26,6 +29,7 @@ module bnt_fwd_commit
     input  dup_rsp_t                             i_dup_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                 i_dup_rsp_valid,
+    input  logic                                 i_dup_flush,
     /* verilator lint_off UNUSEDSIGNAL */  // the interlink egress never carries a cut-through copy
     input  logic     [NUM_EGRESS-1:0]            i_cut_end,
     input  logic     [NUM_EGRESS-1:0]            i_cut_end_bad,
@@ -42,6 +46,8 @@ module bnt_fwd_commit
   localparam int DUP_FIFO_W = $clog2(DUP_FIFO_DEPTH);
   localparam int PEND_W = $clog2(PEND_DEPTH);
   localparam int RSV_COUNT_W = $clog2(MAX_RSV + 1);
+  localparam int CUT_TIMER_W = $clog2(CUT_TIMEOUT_CYCLES + 1);
+  localparam int KEY_W = MAC_W + SEQ_W;
 
   typedef struct packed {
     logic                  is_copy;        // else the end slot of a frame
@@ -53,6 +59,8 @@ module bnt_fwd_commit
     logic                  release_valid;
     handle_t               handle;
     logic                  counted;
+    logic                  cut;            // cut-through copy
+    logic                  hold;           // copy owns the hold slot of its port
   } res_entry_t;
 
   typedef struct packed {
@@ -97,7 +105,15 @@ module bnt_fwd_commit
       && ((res_count_r + (RES_W + 1)'(d_valid_r)) < (RES_W + 1)'(RES_DEPTH))
       && ((dup_count_r + (DUP_FIFO_W + 1)'(d_valid_r)) < (DUP_FIFO_W + 1)'(DUP_FIFO_DEPTH - 1));
 
-  assign o_event_ready = !issue_valid_r || (slot_go && slot_last);
+  // A parked copy that may try again goes ahead of new events.
+  logic   issue_load;
+  logic   retry_valid;
+  logic   retry_go;
+  event_t retry_event;
+
+  assign issue_load = !issue_valid_r || (slot_go && slot_last);
+  assign retry_go = issue_load && retry_valid;
+  assign o_event_ready = issue_load && !retry_valid;
   assign o_rsv_valid = slot_go && slot_copy;
   assign o_rsv_req = issue_r.copy[slot_index].req;
 
@@ -105,8 +121,8 @@ module bnt_fwd_commit
     if (!i_rst_n) begin
       issue_valid_r <= 1'b0;
       sent_r        <= '0;
-    end else if (o_event_ready) begin
-      issue_valid_r <= i_event_valid;
+    end else if (issue_load) begin
+      issue_valid_r <= retry_valid || i_event_valid;
       sent_r        <= '0;
     end else if (slot_go) begin
       sent_r[slot_index] <= 1'b1;
@@ -114,7 +130,9 @@ module bnt_fwd_commit
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_event_ready && i_event_valid) begin
+    if (retry_go) begin
+      issue_r <= retry_event;
+    end else if (o_event_ready && i_event_valid) begin
       issue_r <= i_event;
     end
   end
@@ -133,6 +151,8 @@ module bnt_fwd_commit
   dup_bits_t                   d_fixed_mask_r;
   logic       [     MAC_W-1:0] d_sa_r;
   logic       [     SEQ_W-1:0] d_seq_r;
+  enq_req_t                    d_req_r;
+  logic                        d_hold;
   dup_bits_t                   acc_mask_r;
   dup_bits_t                   slot_mask;
   dup_bits_t                   gated_mask;
@@ -166,6 +186,7 @@ module bnt_fwd_commit
       d_fixed_mask_r <= issue_r.fixed_mask;
       d_sa_r         <= issue_r.sa;
       d_seq_r        <= issue_r.seq;
+      d_req_r        <= issue_r.copy[slot_index].req;
     end
   end
 
@@ -207,6 +228,8 @@ module bnt_fwd_commit
     res_push_entry.release_valid = d_release_r;
     res_push_entry.handle        = d_handle_r;
     res_push_entry.counted       = d_counted_r;
+    res_push_entry.cut           = d_req_r.desc.cut;
+    res_push_entry.hold          = d_hold;
   end
 
   // ---------------------------------------------------------------------------
@@ -380,12 +403,184 @@ module bnt_fwd_commit
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // HOLD RULE
+  // ---------------------------------------------------------------------------
+  // A forward copy whose test-and-set meets the bit of a cut-through copy still
+  // being sent on its port gives back its reservation and parks in the port's
+  // slot. Once that copy has ended and any clear it caused is queued, the
+  // parked copy goes round the pipeline again, so its second test-and-set
+  // decides. The frame's release waits in the slot meanwhile.
+  logic        [NUM_RING-1:0]                  cut_claim_r;  // cut-through copy in the result queue
+  logic        [NUM_RING-1:0]                  cut_live_r;  // committed, end not seen yet
+  logic        [NUM_RING-1:0][      KEY_W-1:0] cut_key_r;
+  logic        [NUM_RING-1:0][CUT_TIMER_W-1:0] cut_timer_r;
+  logic        [NUM_RING-1:0]                  cut_busy;
+  logic        [NUM_RING-1:0]                  cut_claim;
+  logic        [NUM_RING-1:0]                  cut_pop;
+  logic        [NUM_RING-1:0]                  cut_done;
+  hold_state_e [NUM_RING-1:0]                  hold_state_r;
+  enq_req_t    [NUM_RING-1:0]                  hold_req_r;
+  logic        [NUM_RING-1:0][      KEY_W-1:0] hold_key_r;
+  logic        [NUM_RING-1:0]                  hold_release_r;  // owns the frame's release
+  logic        [NUM_RING-1:0]                  hold_counted_r;
+  logic        [NUM_RING-1:0]                  hold_match;
+  logic        [NUM_RING-1:0]                  hold_claim;
+  logic        [NUM_RING-1:0]                  hold_pop;
+  logic        [NUM_RING-1:0]                  hold_waiting;  // its cut-through copy still runs
+  logic        [NUM_RING-1:0]                  hold_ready;
+  logic        [NUM_RING-1:0]                  hold_take;
+  logic        [NUM_RING-1:0]                  hold_same;  // parked copy of the head's frame
+  logic        [   KEY_W-1:0]                  d_key;
+  logic                                        d_ring;
+  logic                                        d_forward;
+  logic                                        head_ring;
+  logic                                        end_pop;
+  logic                                        release_taken;
+  logic                                        retry_index;
+  logic                                        retry_other;  // other slot parks the same frame
+  logic                                        retry_hand_over;
+
+  assign d_key = {d_sa_r, d_seq_r};
+  assign d_ring = (d_dup_bit_r == BIT_FWD_B);
+  assign d_forward = d_valid_r && d_copy_r && d_ok && (d_dup_bit_r != BIT_DELIV);
+  assign head_ring = (res_head.dup_bit == BIT_FWD_B);
+  assign end_pop = res_pop && !res_head.is_copy;
+
+  for (genvar p = 0; p < NUM_RING; p++) begin : g_hold_match
+    assign cut_busy[p] = cut_claim_r[p] || cut_live_r[p];
+    assign cut_claim[p] = d_forward && d_req_r.desc.cut && (d_ring == 1'(p));
+    assign cut_pop[p] = res_pop && res_head.is_copy && res_head.cut
+        && (res_head.dup_bit != BIT_DELIV) && (head_ring == 1'(p));
+    assign cut_done[p] = (i_cut_end[p] && ({i_cut_end_sa[p], i_cut_end_seq[p]} == cut_key_r[p]))
+        || (cut_timer_r[p] == CUT_TIMER_W'(CUT_TIMEOUT_CYCLES));
+
+    // A bad end whose clear is not queued yet still owns the bit.
+    assign hold_match[p] = (cut_busy[p] && (cut_key_r[p] == d_key))
+        || (clear_valid_r[p] && ({clear_sa_r[p], clear_seq_r[p]} == d_key));
+    assign hold_claim[p] = d_forward && d_gated_r && !d_req_r.desc.cut && (d_ring == 1'(p))
+        && hold_match[p] && (hold_state_r[p] == HOLD_FREE);
+    assign hold_pop[p] = res_pop && res_head.is_copy && res_head.hold && (head_ring == 1'(p));
+    assign hold_waiting[p] = cut_busy[p] && (cut_key_r[p] == hold_key_r[p]);
+    assign hold_ready[p] = (hold_state_r[p] == HOLD_PARKED) && !hold_waiting[p]
+        && !clear_valid_r[p] && !end_pop;
+    assign hold_same[p] = (hold_state_r[p] == HOLD_PARKED) && !hold_release_r[p]
+        && (hold_req_r[p].desc.handle == res_head.handle);
+  end
+
+  assign d_hold = (hold_claim != '0);
+
+  // An end slot hands its release to a slot parking a copy of the same frame.
+  assign hold_take[0] = end_pop && res_head.release_valid && hold_same[0];
+  assign hold_take[1] = end_pop && res_head.release_valid && hold_same[1] && !hold_same[0];
+  assign release_taken = (hold_take != '0);
+
+  // CUT-THROUGH COPY IN PROGRESS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_claim_r <= '0;
+      cut_live_r  <= '0;
+      cut_timer_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_RING; p++) begin
+        if (cut_claim[p]) begin
+          cut_claim_r[p] <= 1'b1;
+        end else if (cut_pop[p]) begin
+          cut_claim_r[p] <= 1'b0;
+        end
+
+        // A flush forgets the bit, so the copy no longer owns it.
+        if (i_dup_flush) begin
+          cut_live_r[p]  <= 1'b0;
+          cut_timer_r[p] <= '0;
+        end else if (cut_pop[p] && o_enq_commit) begin
+          cut_live_r[p]  <= 1'b1;
+          cut_timer_r[p] <= '0;
+        end else if (cut_done[p]) begin
+          cut_live_r[p]  <= 1'b0;
+          cut_timer_r[p] <= '0;
+        end else if (cut_live_r[p]) begin
+          cut_timer_r[p] <= cut_timer_r[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_RING; p++) begin
+      if (cut_claim[p]) begin
+        cut_key_r[p] <= d_key;
+      end
+    end
+  end
+
+  // RETRY
+  assign retry_index = !hold_ready[0];
+  assign retry_valid = (hold_ready != '0);
+  assign retry_other = (hold_state_r[!retry_index] == HOLD_PARKED)
+      && (hold_req_r[!retry_index].desc.handle == hold_req_r[retry_index].desc.handle);
+  assign retry_hand_over = retry_go && hold_release_r[retry_index] && retry_other;
+
+  always_comb begin
+    retry_event                       = '0;
+    retry_event.copy[0].valid         = 1'b1;
+    retry_event.copy[0].gated         = 1'b1;
+    retry_event.copy[0].dup_bit       = retry_index ? BIT_FWD_B : BIT_FWD_A;
+    retry_event.copy[0].req           = hold_req_r[retry_index];
+    retry_event.frame_end             = hold_release_r[retry_index] && !retry_other;
+    retry_event.counted               = hold_counted_r[retry_index];
+    retry_event.release_valid         = 1'b1;
+    retry_event.handle                = hold_req_r[retry_index].desc.handle;
+    {retry_event.sa, retry_event.seq} = hold_key_r[retry_index];
+  end
+
+  // HOLD SLOTS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_state_r   <= {NUM_RING{HOLD_FREE}};
+      hold_release_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_RING; p++) begin
+        if (hold_claim[p]) begin
+          hold_state_r[p]   <= HOLD_CLAIMED;
+          hold_release_r[p] <= 1'b0;
+        end else if (hold_pop[p]) begin
+          hold_state_r[p] <= res_head.pass ? HOLD_FREE : HOLD_PARKED;
+        end else if (retry_go && (retry_index == 1'(p))) begin
+          hold_state_r[p]   <= HOLD_FREE;
+          hold_release_r[p] <= 1'b0;
+        end
+
+        if (hold_take[p] || (retry_hand_over && (retry_index != 1'(p)))) begin
+          hold_release_r[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_RING; p++) begin
+      if (hold_claim[p]) begin
+        hold_req_r[p] <= d_req_r;
+        hold_key_r[p] <= d_key;
+      end
+      if (hold_take[p]) begin
+        hold_counted_r[p] <= res_head.counted;
+      end else if (retry_hand_over && (retry_index != 1'(p))) begin
+        hold_counted_r[p] <= hold_counted_r[retry_index];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // COMMIT OUTPUTS
+  // ---------------------------------------------------------------------------
   assign o_enq_commit = res_pop && res_head.is_copy && res_head.pass;
   assign o_enq_cancel = res_pop && res_head.is_copy && !res_head.pass;
-  assign o_release_valid = res_pop && !res_head.is_copy && res_head.release_valid;
+  assign o_release_valid = end_pop && res_head.release_valid && !release_taken;
   assign o_release_handle = res_head.handle;
-  assign o_frame_done = res_pop && !res_head.is_copy && res_head.counted;
-  assign o_fwd_discard = o_enq_cancel && (res_head.dup_bit != BIT_DELIV);
+  assign o_frame_done = end_pop && res_head.counted && !release_taken;
+  assign o_fwd_discard = o_enq_cancel && (res_head.dup_bit != BIT_DELIV) && !res_head.hold;
   assign o_deliv_discard = o_enq_cancel && (res_head.dup_bit == BIT_DELIV);
 
   // RESERVATION COUNT
@@ -399,7 +594,8 @@ module bnt_fwd_commit
     end
   end
 
-  assign o_dup_idle = (dup_count_r == '0) && (pend_count_r == '0);
+  assign o_dup_idle = (dup_count_r == '0) && (pend_count_r == '0)
+      && (hold_state_r[0] == HOLD_FREE) && (hold_state_r[1] == HOLD_FREE);
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -440,6 +636,56 @@ module bnt_fwd_commit
       |-> (!clear_valid_r[1] || (clear_take && clear_index)));
   a_no_interlink_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cut_end[PORT_C]);
+  a_flush_no_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dup_flush |-> ((cut_claim_r == '0) && (hold_state_r[0] == HOLD_FREE)
+                       && (hold_state_r[1] == HOLD_FREE)));
+  a_hold_release_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (hold_release_r[0] && hold_release_r[1])
+      |-> (hold_req_r[0].desc.handle != hold_req_r[1].desc.handle));
+
+  // Key of every result entry, for the enqueue check below.
+  localparam int HOLD_BOUND = 128;  // cycles from the cut-through end to the second try
+  localparam int HOLD_WAIT_W = $clog2(HOLD_BOUND + 1);
+  logic [      KEY_W-1:0] res_key_r  [RES_DEPTH];
+  logic [HOLD_WAIT_W-1:0] hold_wait_r[ NUM_RING];
+
+  always_ff @(posedge i_clk) begin
+    if (res_push) begin
+      res_key_r[res_wr_r] <= d_key;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_RING; p++) begin
+      if (!i_rst_n || (hold_state_r[p] != HOLD_PARKED) || hold_waiting[p]) begin
+        hold_wait_r[p] <= '0;
+      end else if (hold_wait_r[p] != HOLD_WAIT_W'(HOLD_BOUND)) begin
+        hold_wait_r[p] <= hold_wait_r[p] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_RING; p++) begin : g_hold_assert
+    a_hold_resolved :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        hold_wait_r[p] < HOLD_WAIT_W'(HOLD_BOUND));
+    a_no_enqueue_over_cut :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_enq_commit && !res_head.cut && (res_head.dup_bit != BIT_DELIV) && (head_ring == 1'(p))
+         && cut_live_r[p]) |-> (res_key_r[res_rd_r] != cut_key_r[p]));
+    a_hold_is_forward :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        hold_pop[p] |-> (res_head.gated && !res_head.cut));
+    a_hold_pop_claimed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        hold_pop[p] |-> (hold_state_r[p] == HOLD_CLAIMED));
+    a_retry_parked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (retry_go && (retry_index == 1'(p))) |-> (hold_state_r[p] == HOLD_PARKED));
+  end
+
   a_event_has_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_event_valid |-> (i_event.frame_end || i_event.copy[0].valid || i_event.copy[1].valid));

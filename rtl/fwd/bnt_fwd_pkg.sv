@@ -93,6 +93,13 @@ package bnt_fwd_pkg;
     logic              deliver_ok;  // addressed and not consumed
   } frame_ctx_t;
 
+  // Hold slot of a ring egress port.
+  typedef enum logic [1:0] {
+    HOLD_FREE,
+    HOLD_CLAIMED,  // copy on its way through the result queue
+    HOLD_PARKED    // reservation given back, waits for the cut-through copy to end
+  } hold_state_e;
+
   typedef enum logic [1:0] {
     MODE_ST_IDLE,
     MODE_ST_DRAIN,
