@@ -176,6 +176,20 @@ static int prev_mode;
 static unsigned next_id;
 static long long now_ps;
 
+// Injections that kept an RCT sequence number, remembered for the hold rule
+typedef struct {
+  int used;
+  uint64_t sa;
+  unsigned seq;
+  int egress;
+  long long time_ps;
+  unsigned id;
+} injection_t;
+
+#define MAX_INJECTIONS 16
+static injection_t injections[MAX_INJECTIONS];
+static int injection_next;
+
 /* HELPERS */
 static void say(const char *format, ...) {
   va_list args;
@@ -438,6 +452,13 @@ static void expect_remove(int port, int index) {
   list->count--;
 }
 
+// Index of the entry with this id on one port, or -1 once it has been matched
+static int expect_index(int port, unsigned id) {
+  for (int i = 0; i < expects[port].count; i++)
+    if (expects[port].items[i].id == id) return i;
+  return -1;
+}
+
 static int frame_matches(const expect_t *item, int port, int len, int bad, int in_port, int cls) {
   if (bad != item->bad && !(bad && item->maybe_bad)) return 0;
   if (port == BNT_MODEL_PORT_C) {
@@ -489,6 +510,82 @@ static void ring_copy(const ingress_t *in, int egress, const uint8_t *bytes, int
               frame_prio(&in->parse), optional, lossy);
 }
 
+/* HOLD RULE */
+// The model sees a ring frame only at its end, but its cut-through copy took the forwarded bit at
+// the header decision. An injection decided between the two was held behind that copy, so it is
+// looked up here when the ring frame ends. Times are estimated from the frame end and the line
+// rate, and an injection too close to the decision gives an unsure outcome.
+#define DECISION_SLACK_PS 300000
+#define INJECTION_SLACK_PS 100000
+
+enum { HOLD_NONE, HOLD_SURE, HOLD_UNSURE };
+
+static void injection_record(uint64_t sa, unsigned seq, int egress, long long time_ps,
+                             unsigned id) {
+  injection_t *item = &injections[injection_next];
+  injection_next = (injection_next + 1) % MAX_INJECTIONS;
+  item->used = 1;
+  item->sa = sa;
+  item->seq = seq;
+  item->egress = egress;
+  item->time_ps = time_ps;
+  item->id = id;
+}
+
+static void injections_clear(void) {
+  memset(injections, 0, sizeof injections);
+  injection_next = 0;
+}
+
+static long long byte_time_ps(int port) {
+  if (regs.speed[port] == 1) return 80000;
+  if (regs.speed[port] == 2) return 800000;
+  return 8000;
+}
+
+static int hold_lookup(const ingress_t *in, int egress, injection_t **found) {
+  const parse_t *parse = &in->parse;
+  long long byte_ps = byte_time_ps(in->port);
+  long long sfd_ps = in->time_ps - (long long)(parse->len + 4) * byte_ps;
+  int decision_byte = parse->cls == BNT_CLS_PTP_EVENT ? parse->payload_offset + 8
+                                                      : parse->payload_offset;
+  long long early_ps = sfd_ps + (long long)(((decision_byte + 7) / 8) * 8) * byte_ps;
+  long long late_ps = early_ps + DECISION_SLACK_PS;
+  *found = NULL;
+  for (int i = 0; i < MAX_INJECTIONS; i++) {
+    injection_t *item = &injections[i];
+    if (!item->used || item->egress != egress || item->sa != parse->sa ||
+        item->seq != parse->hsr_seq)
+      continue;
+    if (item->time_ps < sfd_ps || item->time_ps > in->time_ps) continue;
+    if (item->time_ps + INJECTION_SLACK_PS < early_ps) continue;
+    *found = item;
+    return item->time_ps > late_ps ? HOLD_SURE : HOLD_UNSURE;
+  }
+  return HOLD_NONE;
+}
+
+// Applies the outcome to a ring frame whose cut-through copy an injection waited on
+static void hold_apply(ingress_t *in, int egress, int good, int hold, injection_t *injection) {
+  int index = expect_index(egress, injection->id);
+  if (verbose)
+    printf("bnt_model: port %d frame seq %u holds the injection to port %d (%s)\n", in->port,
+           in->parse.hsr_seq, egress, hold == HOLD_SURE ? "sure" : "unsure");
+  injection->used = 0;
+  if (hold == HOLD_UNSURE) {
+    // Either copy may have taken the port first
+    ring_copy(in, egress, in->bytes, in->parse.len, !good, 1, 1);
+    if (good && index >= 0) expects[egress].items[index].optional = 1;
+    glb_dont_care[GLB_DUP_FWD_DISCARD] = 1;
+    return;
+  }
+  ring_copy(in, egress, in->bytes, in->parse.len, !good, 1, 0);
+  if (!good) return;
+  // The cut-through copy ended good, so the waiting injection was dropped
+  if (index >= 0) expect_remove(egress, index);
+  glb_cnt[GLB_DUP_FWD_DISCARD]++;
+}
+
 static void ring_in_hsr(ingress_t *in) {
   parse_t *parse = &in->parse;
   int mode = regs.mode;
@@ -526,7 +623,11 @@ static void ring_in_hsr(ingress_t *in) {
   if (forward) {
     int cut = regs.speed[0] == regs.speed[1];
     int cut_unknown = (in->flags & BNT_MODEL_FL_CUT_UNKNOWN) != 0;
-    if (good) {
+    injection_t *injection = NULL;
+    int hold = cut && !cut_unknown ? hold_lookup(in, other, &injection) : HOLD_NONE;
+    if (hold != HOLD_NONE) {
+      hold_apply(in, other, good, hold, injection);
+    } else if (good) {
       unsigned old = dup_test_set(parse->sa, parse->hsr_seq, other_bit, in->time_ps, &unsure);
       if (unsure) {
         ring_copy(in, other, in->bytes, parse->len, 0, 1, 1);
@@ -629,7 +730,10 @@ static void interlink_in(ingress_t *in) {
       unsigned bit = egress == 0 ? BIT_FWD_A : BIT_FWD_B;
       unsure = 0;
       unsigned old = dup_test_set(parse->sa, seq, bit, in->time_ps, &unsure);
-      if (!old || unsure) ring_copy(in, egress, out, len, 0, 0, unsure);
+      if (!old || unsure) {
+        ring_copy(in, egress, out, len, 0, 0, unsure);
+        injection_record(parse->sa, seq, egress, in->time_ps, next_id - 1);
+      }
       // Whether a suppressed injection counts as a forwarding discard is not specified
       if (old) glb_dont_care[GLB_DUP_FWD_DISCARD] = 1;
     }
@@ -667,12 +771,14 @@ void bnt_model_flush_expect(void) {
     expects[port].count = 0;
     pending_count[port] = 0;
   }
+  injections_clear();
 }
 
 void bnt_model_core_reset(void) {
   regs_reset();
   own_seq = 0;
   dup_flush();
+  injections_clear();
   counters_clear();
 }
 
@@ -693,6 +799,7 @@ void bnt_model_reg_write(int addr, int data, int strb) {
     regs.lan_b = (int)((value >> 8) & 1);
     prev_mode = (int)(old & 3);
     dup_flush();
+    injections_clear();
   } else if (a == REG_MAC_LO) {
     regs.mac_lo = (regs.mac_lo & ~mask) | (value & mask);
   } else if (a == REG_MAC_HI) {

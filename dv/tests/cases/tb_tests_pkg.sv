@@ -23,6 +23,7 @@ package tb_tests_pkg;
   `include "test_mode_change.svh"
   `include "test_hsr_modes.svh"
   `include "test_filter.svh"
+  `include "test_hold.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -80,6 +81,10 @@ package tb_tests_pkg;
       end
       "filter": begin
         test_filter test = new();
+        return test;
+      end
+      "twin_hold": begin
+        test_hold test = new();
         return test;
       end
       default: return null;
