@@ -748,6 +748,19 @@ static void interlink_in(ingress_t *in) {
     if (egress_usable(egress)) ring_copy(in, egress, out, len, 0, 0, 0);
 }
 
+// The interlink receiver checks the LSDU size of an HSR tag like the ring receivers do, and a
+// mismatch makes the frame bad, so it is not injected.
+static void interlink_lsdu_check(ingress_t *in) {
+  const parse_t *parse = &in->parse;
+  if (!parse->hsr || !parse->decided) return;
+  int lsdu_ok = parse->len >= parse->tag_offset + 8 &&
+                parse->hsr_lsdu == (unsigned)(parse->len - 14 - (parse->vlan ? 4 : 0));
+  if (lsdu_ok) return;
+  port_cnt[in->port][CNT_RX_LSDU_ERR]++;
+  if (in->status) port_dont_care[in->port][CNT_RX_LSDU_ERR] = 1;
+  in->good = 0;
+}
+
 static void ring_in(ingress_t *in) {
   if (regs.mode == MODE_DANP) ring_in_prp(in);
   else ring_in_hsr(in);
@@ -913,6 +926,7 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
   }
 
   if (port == BNT_MODEL_PORT_C) {
+    interlink_lsdu_check(&in);
     if (in.good) interlink_in(&in);
     retry_pending();
     return 0;

@@ -24,6 +24,9 @@ package tb_tests_pkg;
   `include "test_hsr_modes.svh"
   `include "test_filter.svh"
   `include "test_hold.svh"
+  `include "test_regs.svh"
+  `include "test_interlink_hsr.svh"
+  `include "test_runts.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -85,6 +88,18 @@ package tb_tests_pkg;
       end
       "twin_hold": begin
         test_hold test = new();
+        return test;
+      end
+      "regs": begin
+        test_regs test = new();
+        return test;
+      end
+      "interlink_hsr": begin
+        test_interlink_hsr test = new();
+        return test;
+      end
+      "runts": begin
+        test_runts test = new();
         return test;
       end
       default: return null;
