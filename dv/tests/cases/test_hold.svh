@@ -41,7 +41,7 @@ class test_hold extends tb_test;
     return prp_frame(TWIN_SA, seq, 4'hA, BROADCAST, FRAME_LEN);
   endfunction
 
-  function bit is_key(const ref bytes_t frame, input bit [15:0] seq);
+  function bit is_key(bytes_t frame, bit [15:0] seq);
     bit [47:0] sa;
     if (frame.size() < 20) return 0;
     for (int i = 0; i < 6; i++) sa = {sa[39:0], frame[6+i]};
