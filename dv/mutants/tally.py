@@ -30,17 +30,37 @@ def classify(run_dir: pathlib.Path) -> str:
     return "timeout"
 
 
+def exemptions(table: pathlib.Path) -> dict:
+    """Survivors proved equivalent or waived, from exempt.tsv beside the table."""
+    path = table.with_name("exempt.tsv")
+    if not path.exists():
+        return {}
+    result = {}
+    for line in path.read_text().splitlines():
+        if line and not line.startswith("#"):
+            mutant_id, kind, reason = line.split("\t", 2)
+            result[mutant_id] = (kind, reason)
+    return result
+
+
 def main() -> int:
     out_dir, table = pathlib.Path(sys.argv[1]), pathlib.Path(sys.argv[2])
     rows = [line.split("\t") for line in table.read_text().splitlines()
             if line and not line.startswith("#")]
+    exempt = exemptions(table)
+    waived = [mutant_id for mutant_id, (kind, _) in exempt.items() if kind == "waived"]
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} waivers, at most 2 allowed")
+        return 1
     counts = {}
     for row in rows:
         verdict = classify(out_dir / row[0])
+        if verdict == "survived" and row[0] in exempt:
+            verdict = exempt[row[0]][0]
         counts[verdict] = counts.get(verdict, 0) + 1
-        print(f"{row[0]}  {verdict:9} {row[6]:16} {row[1]}:{row[2]}  {row[4]}  ->  {row[5]}")
+        print(f"{row[0]}  {verdict:10} {row[6]:16} {row[1]}:{row[2]}  {row[4]}  ->  {row[5]}")
     print("mutants: " + ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
-    return 0 if set(counts) <= {"killed"} else 1
+    return 0 if set(counts) <= {"killed", "equivalent", "waived"} else 1
 
 
 if __name__ == "__main__":
