@@ -9,7 +9,7 @@ MACROS_F := rtl/sim_macros.f
 UNIT_F   := rtl/bqm.f rtl/dup.f
 SHIPPED  := bnt_node:$(NODE_F) bnt_bqm:rtl/bqm.f bnt_dup:rtl/dup.f
 
-.PHONY: all lint lint-verilator lint-slang test elab model formal clean
+.PHONY: all lint lint-verilator lint-slang test elab model formal equiv clean
 
 all: lint elab test
 
@@ -59,6 +59,17 @@ formal:
 	@mkdir -p $(BUILD)/formal
 	sby -f -d $(BUILD)/formal/dup_once dv/formal/dup/fv_dup_once.sby bmc
 	sby -f -d $(BUILD)/formal/dup_cover dv/formal/dup/fv_dup_once.sby cover
+
+# ---------------------------------------------------------------------------
+# EQUIVALENT MUTANTS (outside CI: about 15 minutes)
+# ---------------------------------------------------------------------------
+EQUIV_MUTANTS := M17 M22 M30
+
+equiv:
+	@set -e; for mutant in $(EQUIV_MUTANTS); do \
+	  python3 dv/mutants/apply.py dv/mutants/mutants.tsv $$mutant build/equiv/$$mutant; \
+	  eqy -f -j $(JOBS) -d $(BUILD)/eqy/$$mutant dv/mutants/equiv/$$mutant.eqy; \
+	done
 
 clean:
 	rm -rf $(BUILD)
