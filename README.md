@@ -122,6 +122,17 @@ reason. None of them makes `make test` fail.
 - The hold rule keeps one parked copy per ring port. A second copy of the same
   key for the same port while the slot is in use is discarded. A cut-through
   copy dropped by a transmit reset holds a parked copy for up to 2.7 ms.
+- The forwarding engine keeps one cut-through key per ring port for the hold
+  rule. A new cut-through decision in the few cycles between the port showing
+  idle and the previous copy's end report would overwrite it. Whether the node
+  can reach this is not settled, and no assertion guards it.
+- UNTAGGED_RX counts an untagged frame when its header is decided, before its
+  end status is known, so bad untagged frames are counted too, while the
+  specification counts good frames only. The reference model does not check
+  this counter for bad frames.
+- The QuadBox pair and a ring with two RedBox injectors are not built as
+  testbench tops, so the double-injection case (DR-05) is covered by the
+  protocol model and the single-node HSR-PRP tests only.
 - Egress timestamp reports are not cancelled by a transmit reset. They have no
   consumer until the transparent clock is built.
 - Interlink frames are injected into the ring whatever their destination,
