@@ -163,7 +163,14 @@ or its line is gone, and later draws only add rows. Each mutant is applied
 to a copy of the RTL and run against its test. A survivor gets a new test or
 is proved equivalent with eqy or mcy. At most two survivors are waived, each
 with a reason. A unit's share of the mutants joins CI in the landing where
-its own tests first pass. No mutant has been run yet.
+its own tests first pass.
+
+The first draw covers the receive, buffer, duplicate, forwarding, transmit,
+register and crossing units. Twenty-five of its mutants are killed by their
+tests. Three survivors (M17, M22, M30) are proved equivalent with eqy
+(``make equiv``), and two (M27, M28) are waived, with their reasons in
+``dv/mutants/exempt.tsv``. The time base and the pulse generator have no
+committed test yet, so no row is drawn from them.
 
 CI targets
 ----------
@@ -196,8 +203,12 @@ CI targets
      - planned
      - line, branch and cover points (once every unit runs at the top)
    * - mutants
-     - planned
-     - the mutant table against its tests
+     - CI
+     - the mutant table against its tests; equivalent and waived survivors
+       from ``dv/mutants/exempt.tsv``
+   * - equiv
+     - outside CI
+     - the eqy proofs of the three equivalent survivors (about 15 minutes)
 
 Tests
 =====
