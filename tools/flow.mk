@@ -6,8 +6,6 @@ SYNTH    ?= gatesyn
 TESTLIST := dv/tests/tests.list
 TESTS    := $(shell awk '!/^[[:space:]]*\#/ && NF {print $$1}' $(TESTLIST) 2>/dev/null)
 
-SIM_CACHE := $(BUILD)/sim-cache
-
 .PHONY: test elab force
 
 # ---------------------------------------------------------------------------
