@@ -728,7 +728,10 @@ Register map
      - [0] MODE_DONE, [1] LINK_A, [2] LINK_B, [3] ADM_DROP, [4] UNDERRUN,
        [5] TS_MISMATCH, [6] RX_ERROR, [7] FU_TIMEOUT, [8] PDELAY_LOST,
        [9] PTP_DROP, [10] GM_CHANGE, [11] STATE_CHANGE,
-       [12] ANNOUNCE_TIMEOUT, [13] HOLDOVER
+       [12] ANNOUNCE_TIMEOUT, [13] HOLDOVER, [14] NODE_ADDED,
+       [15] NODE_REMOVED, [16] PATH_LOST, [17] NODE_TABLE_FULL,
+       [18] TAIL_DROP, [19] TX_BAD, [20] MODE_DROP, [21] SERVO_STEP,
+       [22] WRONG_LAN, [23] LSDU_ERR
    * - 0x104
      - IRQ_ENABLE
      - RW
@@ -877,6 +880,96 @@ Register map
      - RO
      - 2
      - [3:0] whole ns of the addend in force
+   * - 0x190
+     - SUP_CTRL
+     - RW
+     - 0
+     - [0] SUP_EN
+   * - 0x194
+     - NODE_TICK
+     - RW
+     - 384000
+     - [23:0] core cycles per node tick, 0 (tick stopped) or at least 1,024
+   * - 0x198
+     - LIFE_CHECK
+     - RW
+     - 2000
+     - [15:0] ticks between supervision rounds, 0 sends none
+   * - 0x19C
+     - NODE_FORGET
+     - RW
+     - 60000
+     - [15:0] ticks after which a silent node is removed
+   * - 0x1A0
+     - PATH_FORGET
+     - RW
+     - 6000
+     - [15:0] ticks after which a silent path is lost
+   * - 0x1A4
+     - NT_CTRL
+     - WS
+     - 0
+     - [0] READ_INDEX, [1] READ_MAC
+   * - 0x1A8
+     - NT_INDEX
+     - RW
+     - 0
+     - [7:0] entry for READ_INDEX
+   * - 0x1AC
+     - NT_KEY_LO
+     - RW
+     - 0
+     - MAC octets 2 to 5 for READ_MAC, octet 2 in [31:24]
+   * - 0x1B0
+     - NT_KEY_HI
+     - RW
+     - 0
+     - [15:0] MAC octets 0 and 1, octet 0 in [15:8]
+   * - 0x1B4
+     - NT_STATUS
+     - RO
+     - 0
+     - [0] BUSY, [1] FOUND, [15:8] INDEX, [17:16] NODE_TYPE, [18] A_ALIVE, [19] B_ALIVE, [20] A_SEEN, [21] B_SEEN
+   * - 0x1B8
+     - NT_MAC_LO
+     - RO
+     - 0
+     - MAC octets 2 to 5 of the result
+   * - 0x1BC
+     - NT_MAC_HI
+     - RO
+     - 0
+     - [15:0] MAC octets 0 and 1 of the result
+   * - 0x1C0
+     - NT_COUNT_A
+     - RO
+     - 0
+     - frames of the node on path A
+   * - 0x1C4
+     - NT_COUNT_B
+     - RO
+     - 0
+     - frames of the node on path B
+   * - 0x1C8
+     - NT_AGE_A
+     - RO
+     - 0
+     - [16:0] ticks since the last frame on path A
+   * - 0x1CC
+     - NT_AGE_B
+     - RO
+     - 0
+     - [16:0] ticks since the last frame on path B
+   * - 0x1D0
+     - NODE_COUNT
+     - RO
+     - 0
+     - [8:0] valid node table entries
+   * - 0x1D4
+     - PROXY_COUNT
+     - RO
+     - 0
+     - [6:0] valid proxy node table entries
    * - 0x200 + 0x40p + 4k
      - port counters
      - RO
@@ -889,6 +982,16 @@ Register map
      - k below
    * - 0x2D0 + 4k
      - PTP counters
+     - RO
+     - 0
+     - k below
+   * - 0x340 + 0x20p + 4k
+     - LRE counters
+     - RO
+     - 0
+     - p = 0 A, 1 B, 2 C, and k below
+   * - 0x3A0 + 4k
+     - node counters
      - RO
      - 0
      - k below
@@ -943,6 +1046,29 @@ IRQ_STATUS
   FU_TIMEOUT is set with every FU_TIMEOUT count, PDELAY_LOST with every
   A_PDELAY_LOST or B_PDELAY_LOST count, and PTP_DROP with every CTX_FULL or
   HELD_FULL count.
+  GM_CHANGE, STATE_CHANGE, ANNOUNCE_TIMEOUT and HOLDOVER are set with every
+  count of the PTP counter of the same name. NODE_ADDED, NODE_REMOVED and
+  NODE_TABLE_FULL are set with every count of their node counter, and
+  PATH_LOST with every A_PATH_LOST or B_PATH_LOST count. TAIL_DROP, TX_BAD,
+  WRONG_LAN and LSDU_ERR are set by any TX_TAIL_DROP, TX_BAD, RX_WRONG_LAN
+  and RX_LSDU_ERR event of any port, MODE_DROP with every MODE_DROP count
+  and SERVO_STEP with every SERVO_STEP count.
+
+SUP_CTRL, NODE_TICK, LIFE_CHECK, NODE_FORGET, PATH_FORGET
+  These run the supervision rounds and the node table aging described in
+  the Bitternut-HSR specification, section Supervision. A new NODE_TICK
+  value takes effect at the next tick.
+
+NT_CTRL, NT_INDEX, NT_KEY, NT_STATUS and the result registers
+  READ_INDEX reads the node table entry at NT_INDEX, and READ_MAC looks up
+  the MAC in NT_KEY. BUSY is high from the commit cycle of the NT_CTRL write
+  until the result is in place, at most 32 cycles, and a command written
+  while BUSY is high is ignored. BUSY is also high while the table clears
+  itself after a core reset. With FOUND set, INDEX, NODE_TYPE, the ALIVE
+  and SEEN bits, NT_MAC, NT_COUNT and NT_AGE show the entry. With FOUND
+  clear they read 0, except that after READ_MAC INDEX shows way 0 of the
+  key's set. NT_COUNT and NT_AGE of a path that is not seen read 0.
+  NODE_TYPE is 0 DANH, 1 DANP, 2 VDAN, 3 REDBOX.
 
 PTP_CTRL
   A port whose TWO_STEP bit is set sends every Sync as a two-step Sync,
@@ -1131,6 +1257,52 @@ Counters
      - HOLDOVER
      - entries into holdover
 
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - k
+     - LRE counter
+     - Counts
+   * - 0
+     - LRE_ERRORS
+     - frames counted in one of the six ordered receive error counters
+   * - 1
+     - LRE_UNIQUE
+     - first copies, whose duplicate test found no live entry
+   * - 2
+     - LRE_DUPLICATE
+     - later copies whose test found no requested forward bit set
+   * - 3
+     - LRE_MULTI
+     - later copies whose test found a requested forward bit set
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - k
+     - Node counter
+     - Counts
+   * - 0
+     - SUP_SENT
+     - supervision frames taken by the frame generator
+   * - 1
+     - SUP_RX
+     - supervision frames taken into the node table
+   * - 2
+     - NODE_ADDED
+     - nodes learned
+   * - 3
+     - NODE_REMOVED
+     - nodes removed by aging
+   * - 4
+     - NODE_TABLE_FULL
+     - new nodes not learned because their set was full
+   * - 5, 6
+     - A_PATH_LOST, B_PATH_LOST
+     - paths lost while the other path of the node was alive
+
 Counters are 32 bits and wrap. What each one counts is given in the
 Bitternut-HSR specification, section Errors and counters. A received frame
 counts in exactly one of RX_GOOD and the six ordered error counters, and
@@ -1153,6 +1325,16 @@ Requests that meet
      - the read returns the value before the clear
    * - W1C of an IRQ_STATUS bit in the cycle its event occurs
      - the bit stays set
+   * - NT_CTRL command while NT_STATUS.BUSY is high
+     - the command is ignored
+   * - node table command and a frame updating the same entry
+     - the result holds the entry before or after the update, order free,
+       and never a mix
+   * - read of a node table result register while BUSY is high
+     - the read returns the previous result
+   * - SUP_EN cleared during a supervision round
+     - requests already taken by the generator are sent, and the round
+       ends after the request in progress
    * - IRQ_ENABLE write and a status event in one cycle
      - ``o_irq`` follows both one cycle later
    * - MODE write with frames in flight

@@ -35,9 +35,7 @@ node does with them.
      time_base <-- servo <-- tc / pdelay / bmca <-- parsed PTP records
      regs (AXI4-Lite), counters, supervision and node table, interrupts
 
-The units are listed below. The supervision unit and the node table are
-specified here so that the reference model and the tests can be written,
-but have no RTL yet.
+The units are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +92,8 @@ but have no RTL yet.
        local ingress
    * - Supervision
      - ``bnt_sup``, ``bnt_node_table``
-     - not yet implemented
+     - own and proxy supervision frames, supervision TLV extraction, node
+       table of 256 hashed entries with per-path counts and aging
 
 Clocks and resets
 =================
@@ -156,6 +155,10 @@ Core reset (``i_rst_n``)
   own sequence counter is 0 and the reboot hold runs (see `Reboot hold`_).
   The AXI4-Lite slave accepts a request in the first cycle after the reset
   ends.
+
+  The node table clears itself in the 64 cycles after the reset, with
+  NT_STATUS.BUSY high, and takes no frame meanwhile. The supervision
+  sequence number restarts at 0.
 
   The proxy node table is cleared by the reset itself. The duplicate
   table flushes itself when the reset ends (see `Duplicate discard`_) and
@@ -312,8 +315,8 @@ An HSR-tagged frame arriving on A or B is handled as follows.
    delivered, and a delivered frame gets an RCT holding the HSR sequence
    number and the own LAN id (0xA, or 0xB with LAN_B set).
 
-An untagged frame on A or B in an HSR mode is never forwarded and counts
-UNTAGGED_RX. It is delivered unchanged if it is addressed and good, without
+An untagged frame on A or B in an HSR mode is never forwarded, and counts
+UNTAGGED_RX when it is good. It is delivered unchanged if it is addressed and good, without
 a duplicate test. PDELAY frames are consumed.
 
 Ring ingress in DANP
@@ -1682,12 +1685,185 @@ clear status. A frame takes one word per local slot, so 8 to 10 rounds of
 eight cycles, and the next request is taken while the last word waits for
 its slot.
 
-Supervision (not yet implemented)
----------------------------------
+Supervision
+-----------
 
 Supervision frames are forwarded and delivered by the ordinary rules, at
-priority 7. ``bnt_sup`` and ``bnt_node_table`` will read them, keep a node
-table with per-path counters, and send the own supervision frames.
+priority 7. Beside that, ``bnt_sup`` sends the node's own supervision
+frames and feeds the node table from received frames. Both run on the node
+tick, which is NODE_TICK core cycles long (1 ms after reset). NODE_TICK 0
+stops the tick, and any other value must be at least 1,024.
+
+Sending
+~~~~~~~
+
+While SUP_CTRL.SUP_EN is set and LIFE_CHECK is not 0, a supervision round
+starts at the first tick after SUP_EN is set and then every LIFE_CHECK
+ticks. A round that is still running when the next one is due delays it to
+its own end. A round requests, through the frame generator and with the
+egress set {A, B}:
+
+1. one frame for the node itself,
+2. in HSR-SAN and HSR-PRP, then one frame for each valid proxy node table
+   entry, in index order from 0 to 63.
+
+The active mode at the start of the round decides the contents. An entry
+that the proxy table replaces during a round can be sent with the old or the
+new MAC, and which is free. The forwarding engine then adds the HSR tag or
+the RCT as for any local frame (see `Local ingress`_).
+
+Each frame carries the 20 body bytes below after EtherType 0x88FB, then zero
+padding. SupSequenceNumber is a 16-bit counter that starts at 0 after a core
+reset and increments with every supervision frame the generator takes.
+
+.. list-table:: Supervision body
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Bytes
+     - Field
+     - Value
+   * - 0 to 1
+     - SupPath (4 bits) and SupVersion (12 bits)
+     - 0x0001
+   * - 2 to 3
+     - SupSequenceNumber
+     - counter
+   * - 4
+     - TLV1 type
+     - 23 (HSR node) in DANH, HSR-SAN and HSR-PRP, 20 (PRP node, duplicate
+       discard) in DANP
+   * - 5
+     - TLV1 length
+     - 6
+   * - 6 to 11
+     - MacAddressA
+     - OWN_MAC, or the proxied MAC
+   * - 12 to 13
+     - TLV2 type and length
+     - 30 and 6 in HSR-SAN and HSR-PRP, else 0 and 0 (end of the list)
+   * - 14 to 19
+     - RedBoxMacAddress
+     - OWN_MAC in HSR-SAN and HSR-PRP, else 0
+
+The frame's SA is always OWN_MAC, so every supervision frame of the node is
+removed as an own frame when it returns from the ring.
+
+Node table
+~~~~~~~~~~
+
+``bnt_node_table`` holds up to 256 nodes, keyed on MAC address, in a
+four-way set-associative table of 64 sets in single-port RAM. The set of a
+MAC is the XOR of its eight 6-bit groups, with the MAC taken as a 48-bit
+number whose octet 0 is bits 47 to 40:
+
+``set = m[47:42] ^ m[41:36] ^ m[35:30] ^ m[29:24] ^ m[23:18] ^ m[17:12] ^ m[11:6] ^ m[5:0]``
+
+An entry's index is 4 times its set plus its way. A new node takes the
+lowest free way of its set. When the set is full, the node is not learned
+and NODE_TABLE_FULL counts. A live node is never evicted.
+
+The table takes a frame from A or B when the frame is good and either
+carries an HSR tag in an HSR mode or carries a valid RCT of the port's own
+LAN in DANP (LAN A on A, LAN B on B), and is not an own frame (RX_OWN_DROP).
+This holds for frames that are later dropped for other reasons, such as a
+mode transition or a duplicate. Untagged frames, PDELAY and link-local
+frames are not taken.
+
+- A supervision frame whose first TLV has type 20, 21 or 23 and length 6
+  updates the entry of its MacAddressA, and counts SUP_RX. Its node type
+  replaces the entry's: REDBOX when TLV2 has type 30 and length 6 and its
+  RedBoxMacAddress equals MacAddressA, VDAN when TLV2 has type 30 and
+  length 6 with another address, else DANH for type 23 and DANP for types
+  20 and 21.
+- Any other frame taken updates the entry of its SA. A new entry made this
+  way gets type DANH (HSR tag) or DANP (RCT), and an existing entry keeps
+  its type.
+- A MAC equal to OWN_MAC is never learned.
+
+An update on path A (port A) or B increments that path's 32-bit frame count
+(it wraps), stamps the path with the present tick count and marks the path
+seen and alive. A new node counts NODE_ADDED. The update shows in the table
+at most 64 cycles after the frame's end.
+
+Aging
+~~~~~
+
+At every tick the table is scanned, every set within 256 cycles after the
+tick. The age of a seen path is the number of ticks since its last frame.
+At a scan:
+
+- A node whose seen paths are all older than NODE_FORGET ticks is removed
+  and counts NODE_REMOVED.
+- Otherwise, an alive path older than PATH_FORGET ticks becomes not alive.
+  If the other path is alive and not older than PATH_FORGET, the path counts
+  A_PATH_LOST or B_PATH_LOST. A node whose two paths fall silent together
+  loses no path.
+
+NODE_FORGET and PATH_FORGET are up to 65,535 ticks (60,000 and 6,000 after
+reset). A mode transition leaves the table as it is.
+
+Software access
+~~~~~~~~~~~~~~~
+
+A write of NT_CTRL.READ_INDEX reads the entry at NT_INDEX, and a write of
+NT_CTRL.READ_MAC looks up the MAC in NT_KEY. NT_STATUS.BUSY is set from the
+commit cycle of the write until the result registers hold the result, at
+most 32 cycles. FOUND is set when the entry is valid or the key is present,
+and then the result registers show the entry (MAC, type, seen and alive
+bits, counts and the age of each path at the read). Otherwise they read 0,
+and after READ_MAC, INDEX shows the index of the set's way 0. A command
+written while BUSY is set is ignored. The result is one consistent snapshot
+of the entry. A frame that updates the entry around the command is in the
+result or not, and which is free.
+
+NODE_COUNT holds the number of valid entries, and PROXY_COUNT the number of
+valid proxy node table entries.
+
+Redundancy statistics
+---------------------
+
+The LRE counters of IEC 62439-3 map onto the node's counters as follows, for
+port A, B and C.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - LRE counter
+     - Node counter
+   * - transmitted
+     - TX_FRAMES
+   * - received
+     - RX_GOOD
+   * - wrong LAN
+     - RX_WRONG_LAN
+   * - errors
+     - LRE_ERRORS: frames that count in one of the six ordered error
+       counters
+   * - unique, duplicate, multiple
+     - LRE_UNIQUE, LRE_DUPLICATE, LRE_MULTI, below
+   * - own received
+     - RX_OWN_DROP
+   * - nodes, proxy nodes
+     - NODE_COUNT, PROXY_COUNT
+
+LRE_UNIQUE, LRE_DUPLICATE and LRE_MULTI count each frame once, when the
+response to its first duplicate test returns, by the port it came from. A
+frame that takes no duplicate test counts in none of them.
+
+- LRE_UNIQUE: the key had no live entry, so this is the first copy.
+- LRE_DUPLICATE: the key had a live entry, and no forward bit that the test
+  asked for (``fwd_a`` or ``fwd_b``) was set.
+- LRE_MULTI: the key had a live entry, and a forward bit that the test asked
+  for was set, so a copy has already passed this way.
+
+The IEC 62439-3 counters count per table entry when the entry is dropped.
+We count per copy instead, at its test, because the entries hold no copy
+count. In a healthy ring the second copy of every frame counts LRE_DUPLICATE
+and LRE_MULTI stays 0. A test that asks for no forward bit (DANP, or a
+frame whose only destination is this node) counts every later copy as
+LRE_DUPLICATE.
 
 Errors and counters
 ===================
@@ -1752,12 +1928,36 @@ never delivered and never enqueued store-and-forward.
      - frames decided while a mode transition ran
    * - UNTAGGED_RX
      - good untagged frames on a ring port in an HSR mode
+   * - LRE_ERRORS
+     - frames that count in one of the six ordered error counters
+   * - LRE_UNIQUE, LRE_DUPLICATE, LRE_MULTI
+     - see `Redundancy statistics`_
+   * - SUP_SENT
+     - supervision frames taken by the frame generator
+   * - SUP_RX
+     - supervision frames with a valid first TLV taken into the node table
+   * - NODE_ADDED, NODE_REMOVED
+     - nodes learned into and removed from the node table
+   * - NODE_TABLE_FULL
+     - new nodes not learned because their set was full
+   * - A_PATH_LOST, B_PATH_LOST
+     - paths lost while the node's other path was alive
 
 A ring frame during which ``i_x_link_up`` is low for at least three receive
 clock cycles before ``rx_dv`` falls ends as truncated and counts RX_TRUNC.
 This includes a frame received while the link is down. A link loss closer
 to the end of the frame may or may not be seen, so such a frame counts
 RX_TRUNC or the error of its own status, and the tests accept either.
+
+Interrupts
+----------
+
+Every interrupt event sets its bit in IRQ_STATUS, whatever IRQ_ENABLE holds.
+A bit stays set until software writes 1 to it, and ``o_irq`` is high while
+any bit is set in both IRQ_STATUS and IRQ_ENABLE. The events of each bit are
+given in the Bitternut-HSR interface specification, section Register notes.
+Each event sets its bit in the cycle after it occurs, and ``o_irq`` follows
+one cycle later.
 
 Ports disabled or down
 ----------------------

@@ -85,6 +85,13 @@ package bnt_cfg_pkg;
     logic [31:0]             step_threshold_ns;
     logic [23:0]             combine_window_us;
     logic [23:0]             holdover_us;  // no sample for this long enters holdover
+    // supervision and node table
+    logic                    sup_en;
+    logic [23:0]             node_tick_cycles;  // core cycles per node tick, 0 stops the tick
+    logic [NODE_FORGET_W-1:0] life_check;  // ticks between supervision rounds
+    logic [NODE_FORGET_W-1:0] node_forget;  // ticks
+    logic [NODE_FORGET_W-1:0] path_forget;  // ticks
+    nt_cmd_t                 nt_cmd;
   } cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -104,6 +111,10 @@ package bnt_cfg_pkg;
     logic                  holdover;
     logic [ADDEND_INT_W-1:0]  addend_int;  // addend in force
     logic [ADDEND_FRAC_W-1:0] addend_frac;
+    logic                  nt_busy;  // software access or the reset clear in progress
+    nt_result_t            nt_result;
+    logic [NODE_COUNT_W-1:0]  node_count;
+    logic [PROXY_COUNT_W-1:0] proxy_count;
   } status_t;
 
   // ---------------------------------------------------------------------------
@@ -140,7 +151,30 @@ package bnt_cfg_pkg;
 
   localparam int GLOBAL_CNT = $bits(global_ev_t);
 
+  // LRE counters of IEC 62439-3 that the port counters do not already hold
   typedef struct packed {
+    logic multi;  // later copy whose test found a forward bit set
+    logic duplicate;  // later copy whose test found no forward bit set
+    logic unique_copy;  // first copy, no live entry
+    logic errors;  // frame in one of the ordered receive error counters
+  } lre_ev_t;
+
+  localparam int LRE_CNT = $bits(lre_ev_t);
+
+  typedef struct packed {
+    logic [NUM_RING-1:0] path_lost;  // A, B
+    logic                table_full;
+    logic                node_removed;
+    logic                node_added;
+    logic                sup_rx;  // supervision frame taken into the node table
+    logic                sup_sent;  // supervision frame taken by the generator
+  } node_cnt_ev_t;
+
+  localparam int NODE_CNT = $bits(node_cnt_ev_t);
+
+  typedef struct packed {
+    node_cnt_ev_t                node;
+    lre_ev_t [NUM_EGRESS-1:0]    lre;  // index 0 A, 1 B, 2 C
     servo_ev_t                   servo;
     bmca_ev_t                    bmca;
     pdelay_ev_t [NUM_RING-1:0]   pdelay;  // index 0 A, 1 B
@@ -152,7 +186,7 @@ package bnt_cfg_pkg;
   // ---------------------------------------------------------------------------
   // INTERRUPTS
   // ---------------------------------------------------------------------------
-  localparam int IRQ_W = 14;
+  localparam int IRQ_W = 24;
   localparam int IRQ_MODE_DONE = 0;
   localparam int IRQ_LINK_A = 1;
   localparam int IRQ_LINK_B = 2;
@@ -167,5 +201,15 @@ package bnt_cfg_pkg;
   localparam int IRQ_STATE_CHANGE = 11;
   localparam int IRQ_ANNOUNCE_TIMEOUT = 12;
   localparam int IRQ_HOLDOVER = 13;
+  localparam int IRQ_NODE_ADDED = 14;
+  localparam int IRQ_NODE_REMOVED = 15;
+  localparam int IRQ_PATH_LOST = 16;
+  localparam int IRQ_NODE_TABLE_FULL = 17;
+  localparam int IRQ_TAIL_DROP = 18;
+  localparam int IRQ_TX_BAD = 19;
+  localparam int IRQ_MODE_DROP = 20;
+  localparam int IRQ_SERVO_STEP = 21;
+  localparam int IRQ_WRONG_LAN = 22;
+  localparam int IRQ_LSDU_ERR = 23;
 
 endpackage

@@ -330,4 +330,66 @@ package bnt_pkg;
     logic            abort;
   } m_tuser_t;
 
+  // ---------------------------------------------------------------------------
+  // SUPERVISION AND NODE TABLE
+  // ---------------------------------------------------------------------------
+  localparam int NODE_WAYS = 4;
+  localparam int NODE_SETS = 64;
+  localparam int NODE_SET_W = 6;
+  localparam int NODE_INDEX_W = 8;  // 4 * set + way
+  localparam int NODE_COUNT_W = 9;  // 0 to 256 entries
+  localparam int NODE_TICK_W = 17;  // last-seen stamps and ages, in node ticks
+  localparam int NODE_FORGET_W = 16;
+  localparam int PROXY_ENTRIES = 64;
+  localparam int PROXY_INDEX_W = 6;
+  localparam int PROXY_COUNT_W = 7;
+
+  typedef enum logic [1:0] {
+    NODE_DANH   = 2'd0,
+    NODE_DANP   = 2'd1,
+    NODE_VDAN   = 2'd2,
+    NODE_REDBOX = 2'd3
+  } node_type_e;
+
+  // Frame from A or B that the node table takes, issued by the forwarding engine at the
+  // frame's end decision.
+  typedef struct packed {
+    logic [MAC_W-1:0] sa;
+    logic             prp;  // valid RCT of the port's LAN, else HSR tag
+    logic             sup;  // class SUPERVISION
+  } nt_note_t;
+
+  // Node table update from one ring port
+  typedef struct packed {
+    logic [MAC_W-1:0] mac;
+    node_type_e       node_type;
+    logic             sup;  // from a supervision frame: its type replaces the entry's
+  } nt_learn_t;
+
+  // Software access to the node table
+  typedef struct packed {
+    logic                    read_index;  // strobe: read entry index
+    logic                    read_mac;  // strobe: look up mac
+    logic [NODE_INDEX_W-1:0] index;
+    logic [MAC_W-1:0]        mac;
+  } nt_cmd_t;
+
+  typedef struct packed {
+    logic                    found;  // entry valid or key present
+    logic [NODE_INDEX_W-1:0] index;
+    node_type_e              node_type;
+    logic [NUM_RING-1:0]     alive;  // A, B: path within PATH_FORGET at the last scan
+    logic [NUM_RING-1:0]     seen;  // A, B: path has had a frame since the entry was made
+    logic [MAC_W-1:0]        mac;
+    logic [NUM_RING-1:0][31:0] count;  // frames per path
+    logic [NUM_RING-1:0][NODE_TICK_W-1:0] age;  // ticks since the last frame per path
+  } nt_result_t;
+
+  typedef struct packed {
+    logic [NUM_RING-1:0] path_lost;  // A, B
+    logic                full;  // new node dropped, its set was full
+    logic                removed;  // node forgotten
+    logic                added;
+  } node_ev_t;
+
 endpackage

@@ -9,7 +9,6 @@ package bnt_fwd_pkg;
   localparam int MAX_RSV = 4;  // outstanding reservations allowed by the queue manager
   // At most MAX_RSV events wait for a duplicate answer, so their ids stay distinct.
   localparam int EVENT_ID_W = 3;
-  localparam int PROXY_ENTRIES = 64;
   localparam int NUM_COPIES = 2;  // copies per work item
   // Work items between a park and its release: the held slots of the transparent
   // clock and the registers on the way there and back.
