@@ -282,6 +282,24 @@ module bnt_node
   logic     [ NUM_EGRESS-1:0] wrong_lan;
   logic     [   NUM_RING-1:0] tx_active;
 
+  // supervision and node table
+  nt_note_t [   NUM_RING-1:0] nt_note;
+  logic     [   NUM_RING-1:0] nt_note_valid;
+  logic [PROXY_INDEX_W-1:0]   proxy_index;
+  logic                       proxy_valid;
+  logic     [      MAC_W-1:0] proxy_mac;
+  logic [PROXY_COUNT_W-1:0]   proxy_count;
+  lre_ev_t  [ NUM_EGRESS-1:0] lre_ev;
+  nt_learn_t [  NUM_RING-1:0] nt_learn;
+  logic     [   NUM_RING-1:0] nt_learn_valid;
+  logic                       node_tick;
+  logic                       nt_busy;
+  nt_result_t                 nt_result;
+  logic [NODE_COUNT_W-1:0]    node_count;
+  node_ev_t                   node_ev;
+  logic                       sup_sent;
+  logic                       sup_rx;
+
   // PTP
   logic                [NUM_INGRESS-1:0] ctx_avail;
   ptp_ctx_t            [NUM_INGRESS-1:0] ctx_next;
@@ -417,7 +435,14 @@ module bnt_node
     .o_status        (fwd_status),
     .o_glb_ev        (glb_ev),
     .o_own_drop      (own_drop),
-    .o_wrong_lan     (wrong_lan)
+    .o_wrong_lan     (wrong_lan),
+    .o_nt_note       (nt_note),
+    .o_nt_note_valid (nt_note_valid),
+    .i_proxy_index   (proxy_index),
+    .o_proxy_valid   (proxy_valid),
+    .o_proxy_mac     (proxy_mac),
+    .o_proxy_count   (proxy_count),
+    .o_lre_ev        (lre_ev)
   );
 
   // ---------------------------------------------------------------------------
@@ -536,9 +561,50 @@ module bnt_node
     .o_ev          (servo_ev)
   );
 
-  // Supervision frames are the generator's last request port; that unit is not built.
-  assign gen_valid[GEN_REQ_SUP] = 1'b0;
-  assign gen_req[GEN_REQ_SUP]   = '0;
+  // ---------------------------------------------------------------------------
+  // SUPERVISION AND NODE TABLE
+  // ---------------------------------------------------------------------------
+  bnt_sup u_sup (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_sup_en     (cfg.sup_en),
+    .i_life_check (cfg.life_check),
+    .i_mode       (fwd_status.mode_active),
+    .i_own_mac    (cfg.own_mac),
+    .i_tick       (node_tick),
+    .o_gen_valid  (gen_valid[GEN_REQ_SUP]),
+    .i_gen_ready  (gen_ready[GEN_REQ_SUP]),
+    .o_gen_req    (gen_req[GEN_REQ_SUP]),
+    .o_proxy_index(proxy_index),
+    .i_proxy_valid(proxy_valid),
+    .i_proxy_mac  (proxy_mac),
+    .i_word       (wr_word[NUM_RING-1:0]),
+    .i_word_fire  (wr_valid[NUM_RING-1:0] & wr_ready[NUM_RING-1:0]),
+    .i_hdr        (hdr[NUM_RING-1:0]),
+    .i_hdr_valid  (hdr_valid[NUM_RING-1:0]),
+    .i_note       (nt_note),
+    .i_note_valid (nt_note_valid),
+    .o_learn      (nt_learn),
+    .o_learn_valid(nt_learn_valid),
+    .o_sup_sent   (sup_sent),
+    .o_sup_rx     (sup_rx)
+  );
+
+  bnt_node_table u_node_table (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_tick_cycles(cfg.node_tick_cycles),
+    .i_node_forget(cfg.node_forget),
+    .i_path_forget(cfg.path_forget),
+    .i_learn      (nt_learn),
+    .i_learn_valid(nt_learn_valid),
+    .i_cmd        (cfg.nt_cmd),
+    .o_busy       (nt_busy),
+    .o_result     (nt_result),
+    .o_node_count (node_count),
+    .o_tick       (node_tick),
+    .o_ev         (node_ev)
+  );
 
   bnt_frame_gen u_frame_gen (
     .i_clk       (i_clk),
@@ -679,6 +745,16 @@ module bnt_node
   // ---------------------------------------------------------------------------
   // COUNTERS, STATUS AND INTERRUPTS
   // ---------------------------------------------------------------------------
+  // A frame counts in at most one of the six ordered receive errors.
+  logic [NUM_EGRESS-1:0] rx_error;
+
+  always_comb begin
+    for (int port = 0; port < NUM_EGRESS; port++) begin
+      rx_error[port] = rx_ev[port].rx_fcs_err || rx_ev[port].rx_err || rx_ev[port].rx_align_err
+                       || rx_ev[port].rx_runt || rx_ev[port].rx_oversize || rx_ev[port].rx_trunc;
+    end
+  end
+
   always_comb begin
     stat_ev = '0;
     for (int port = 0; port < NUM_EGRESS; port++) begin
@@ -698,6 +774,16 @@ module bnt_node
     stat_ev.pdelay                   = pdelay_ev;
     stat_ev.bmca                     = bmca_ev;
     stat_ev.servo                    = servo_ev;
+    stat_ev.lre                      = lre_ev;
+    for (int port = 0; port < NUM_EGRESS; port++) begin
+      stat_ev.lre[port].errors = rx_error[port];
+    end
+    stat_ev.node.sup_sent     = sup_sent;
+    stat_ev.node.sup_rx       = sup_rx;
+    stat_ev.node.node_added   = node_ev.added;
+    stat_ev.node.node_removed = node_ev.removed;
+    stat_ev.node.table_full   = node_ev.full;
+    stat_ev.node.path_lost    = node_ev.path_lost;
   end
 
   always_comb begin
@@ -711,6 +797,10 @@ module bnt_node
     status.path_offset      = path_offset;
     status.servo_lock       = servo_lock;
     status.holdover         = holdover;
+    status.nt_busy          = nt_busy;
+    status.nt_result        = nt_result;
+    status.node_count       = node_count;
+    status.proxy_count      = proxy_count;
   end
 
   always_comb begin
@@ -729,10 +819,18 @@ module bnt_node
     irq_ev[IRQ_STATE_CHANGE]     = bmca_ev.state_change;
     irq_ev[IRQ_ANNOUNCE_TIMEOUT] = bmca_ev.announce_timeout;
     irq_ev[IRQ_HOLDOVER]         = servo_ev.holdover;
+    irq_ev[IRQ_RX_ERROR]         = |rx_error;
+    irq_ev[IRQ_NODE_ADDED]       = node_ev.added;
+    irq_ev[IRQ_NODE_REMOVED]     = node_ev.removed;
+    irq_ev[IRQ_PATH_LOST]        = |node_ev.path_lost;
+    irq_ev[IRQ_NODE_TABLE_FULL]  = node_ev.full;
+    irq_ev[IRQ_TAIL_DROP]        = |tail_drop;
+    irq_ev[IRQ_TX_BAD]           = |tx_bad;
+    irq_ev[IRQ_MODE_DROP]        = glb_ev.mode_drop;
+    irq_ev[IRQ_SERVO_STEP]       = servo_ev.step;
     for (int port = 0; port < NUM_EGRESS; port++) begin
-      irq_ev[IRQ_RX_ERROR] |= rx_ev[port].rx_fcs_err || rx_ev[port].rx_err
-                              || rx_ev[port].rx_align_err || rx_ev[port].rx_runt
-                              || rx_ev[port].rx_oversize || rx_ev[port].rx_trunc;
+      irq_ev[IRQ_WRONG_LAN] |= wrong_lan[port];
+      irq_ev[IRQ_LSDU_ERR]  |= rx_ev[port].rx_lsdu_err;
     end
   end
 
