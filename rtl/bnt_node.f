@@ -50,6 +50,9 @@ rtl/ptp/bnt_servo_pkg.sv
 rtl/ptp/bnt_servo_mul.sv
 rtl/ptp/bnt_servo_loop.sv
 rtl/ptp/bnt_servo.sv
+rtl/sup/bnt_sup_tx.sv
+rtl/sup/bnt_sup_rx.sv
+rtl/sup/bnt_sup.sv
 rtl/tx/bnt_tx_edit.sv
 rtl/tx/bnt_tx_patch.sv
 rtl/tx/bnt_tx_path.sv
