@@ -17,29 +17,29 @@ module tb_sup;
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic                                    clk;
-  logic                                    rst_n;
-  logic                                    sup_en;
-  logic      [        NODE_FORGET_W-1:0]   life_check;
-  mode_e                                   mode;
-  logic      [                MAC_W-1:0]   own_mac;
-  logic                                    tick;
-  logic                                    gen_valid;
-  logic                                    gen_ready;
-  gen_req_t                                gen_req;
-  logic      [        PROXY_INDEX_W-1:0]   proxy_index;
-  logic                                    proxy_valid;
-  logic      [                MAC_W-1:0]   proxy_mac;
-  rx_word_t  [             NUM_RING-1:0]   word;
-  logic      [             NUM_RING-1:0]   word_fire;
-  hdr_rec_t  [             NUM_RING-1:0]   hdr;
-  logic      [             NUM_RING-1:0]   hdr_valid;
-  nt_note_t  [             NUM_RING-1:0]   note;
-  logic      [             NUM_RING-1:0]   note_valid;
-  nt_learn_t [             NUM_RING-1:0]   learn;
-  logic      [             NUM_RING-1:0]   learn_valid;
-  logic                                    sup_sent;
-  logic                                    sup_rx;
+  logic                          clk;
+  logic                          rst_n;
+  logic                          sup_en;
+  logic      [NODE_FORGET_W-1:0] life_check;
+  mode_e                         mode;
+  logic      [        MAC_W-1:0] own_mac;
+  logic                          tick;
+  logic                          gen_valid;
+  logic                          gen_ready;
+  gen_req_t                      gen_req;
+  logic      [PROXY_INDEX_W-1:0] proxy_index;
+  logic                          proxy_valid;
+  logic      [        MAC_W-1:0] proxy_mac;
+  rx_word_t  [     NUM_RING-1:0] word;
+  logic      [     NUM_RING-1:0] word_fire;
+  hdr_rec_t  [     NUM_RING-1:0] hdr;
+  logic      [     NUM_RING-1:0] hdr_valid;
+  nt_note_t  [     NUM_RING-1:0] note;
+  logic      [     NUM_RING-1:0] note_valid;
+  nt_learn_t [     NUM_RING-1:0] learn;
+  logic      [     NUM_RING-1:0] learn_valid;
+  logic                          sup_sent;
+  logic                          sup_rx;
 
   bnt_sup u_dut (
       .i_clk        (clk),
@@ -85,13 +85,9 @@ module tb_sup;
   endtask
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      cycle <= 0;
-    end else begin
-      cycle <= cycle + 1;
-      if (cycle > WATCHDOG_CYCLES) begin
-        $fatal(1, "watchdog: %0d cycles", WATCHDOG_CYCLES);
-      end
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: %0d cycles", WATCHDOG_CYCLES);
     end
   end
 
@@ -100,7 +96,7 @@ module tb_sup;
   // ---------------------------------------------------------------------------
   bit     tick_on;
   int     tick_count;
-  longint tick_q[$];
+  longint tick_q     [$];
 
   always @(posedge clk) begin
     if (!rst_n || !tick_on) begin
@@ -175,9 +171,10 @@ module tb_sup;
   int          ready_percent;
   int          slow_gap;
   longint      last_take;
-  take_t       take_q      [$];
-  round_t      round_q     [$];
+  take_t       take_q                                              [$];
+  round_t      round_q                                             [$];
   int          sent_count;
+  int          reset_take;  // first take since the last core reset
   bit          held_r;
   gen_req_t    held_req_r;
 
@@ -186,6 +183,9 @@ module tb_sup;
   endfunction
 
   always @(posedge clk) begin
+    if (sup_sent) begin
+      sent_count++;
+    end
     if (!rst_n) begin
       gen_ready <= 1'b0;
       held_r    <= 1'b0;
@@ -203,9 +203,6 @@ module tb_sup;
       end
       held_r     <= gen_valid && !gen_ready;
       held_req_r <= gen_req;
-      if (sup_sent) begin
-        sent_count++;
-      end
       unique case (ready_mode)
         READY_ALWAYS: gen_ready <= 1'b1;
         READY_RANDOM: gen_ready <= $urandom_range(99) < ready_percent;
@@ -239,9 +236,9 @@ module tb_sup;
 
   // Takes [first, last) against a round of mode m; partial allows a round cut short
   function automatic void check_round(input int r, input int last, input bit partial);
-    logic [MAC_W-1:0] want[$];
-    body_bytes_t      body;
-    round_t           round;
+    logic        [MAC_W-1:0] want  [$];
+    body_bytes_t             body;
+    round_t                  round;
     round = round_q[r];
     want.push_back(OWN_MAC);
     if (round.mode inside {MODE_HSR_SAN, MODE_HSR_PRP}) begin
@@ -252,11 +249,16 @@ module tb_sup;
       end
     end
     check(partial ? last - round.first <= want.size() : last - round.first == want.size(),
-          $sformatf("round %0d (mode %s) sent %0d frames, expected %0d", r, round.mode.name(),
-                    last - round.first, want.size()));
+          $sformatf(
+          "round %0d (mode %s) sent %0d frames, expected %0d",
+          r,
+          round.mode.name(),
+          last - round.first,
+          want.size()
+          ));
     for (int t = round.first; t < last && t - round.first < want.size(); t++) begin
       gen_req_t req = take_q[t].req;
-      body = expected_body(round.mode, want[t-round.first], SEQ_W'(t));
+      body = expected_body(round.mode, want[t-round.first], SEQ_W'(t - reset_take));
       check(req.kind == GEN_SUPERVISION && req.egress == 3'b011, $sformatf(
             "take %0d: kind %s egress %03b", t, req.kind.name(), req.egress));
       check(req.body == body, $sformatf("take %0d: body %h, expected %h", t, req.body, body));
@@ -272,16 +274,22 @@ module tb_sup;
       if (tick_q[i] > from) begin
         if (k % l == 0 && r < first_round + rounds) begin
           check(r < round_q.size() && round_q[r].start - tick_q[i] == START_LATENCY, $sformatf(
-                "round %0d started at %0d, tick at %0d", r, r < round_q.size() ? round_q[r].start
-                : -1, tick_q[i]));
+                "round %0d started at %0d, tick at %0d",
+                r,
+                r < round_q.size() ? round_q[r].start : -1,
+                tick_q[i]
+                ));
           r++;
         end
         k++;
       end
     end
     check(r == first_round + rounds && round_q.size() == first_round + rounds, $sformatf(
-          "%0d rounds due and %0d sent, %0d expected", r - first_round,
-          round_q.size() - first_round, rounds));
+          "%0d rounds due and %0d sent, %0d expected",
+          r - first_round,
+          round_q.size() - first_round,
+          rounds
+          ));
   endfunction
 
   // On from a random point for the first due tick and two more rounds, then off
@@ -310,7 +318,7 @@ module tb_sup;
   // SENDING TESTS
   // ---------------------------------------------------------------------------
   task automatic test_rounds();
-    mode_e  modes[4] = '{MODE_DANH, MODE_DANP, MODE_HSR_SAN, MODE_HSR_PRP};
+    mode_e  modes   [4] = '{MODE_DANH, MODE_DANP, MODE_HSR_SAN, MODE_HSR_PRP};
     longint enabled;
     int     first;
     for (int i = 0; i < 4; i++) begin
@@ -336,19 +344,21 @@ module tb_sup;
     ready_mode = READY_SLOW;
     slow_gap   = 70;
     fill_table(PROXY_ENTRIES, 1'b1);
-    first = round_q.size();
+    first  = round_q.size();
     sup_en = 1'b1;
     while (round_q.size() < first + 3) step();
     step(10);
     sup_en = 1'b0;
     wait_idle(50);
     for (int r = first; r < round_q.size(); r++) begin
-      check_round(r, (r + 1 < round_q.size()) ? round_q[r+1].first : take_q.size(), r + 1 ==
-                  round_q.size());
+      check_round(r, (r + 1 < round_q.size()) ? round_q[r+1].first : take_q.size(),
+                  r + 1 == round_q.size());
       if (r > first) begin
         check(round_q[r].start - take_q[round_q[r].first-1].cycle <= RESTART_LIMIT, $sformatf(
-              "waiting round %0d started %0d cycles after the last take", r,
-              round_q[r].start - take_q[round_q[r].first-1].cycle));
+              "waiting round %0d started %0d cycles after the last take",
+              r,
+              round_q[r].start - take_q[round_q[r].first-1].cycle
+              ));
       end
     end
   endtask
@@ -372,8 +382,7 @@ module tb_sup;
     sup_en = 1'b0;
     wait_idle(50);
     check(round_q[first].mode == MODE_HSR_SAN && round_q[first+1].mode == MODE_DANH, $sformatf(
-          "rounds saw modes %s and %s", round_q[first].mode.name(),
-          round_q[first+1].mode.name()));
+          "rounds saw modes %s and %s", round_q[first].mode.name(), round_q[first+1].mode.name()));
     for (int r = first; r < round_q.size(); r++) begin
       check_round(r, (r + 1 < round_q.size()) ? round_q[r+1].first : take_q.size(), 1'b0);
     end
@@ -396,9 +405,10 @@ module tb_sup;
     sup_en = 1'b0;
     taken  = take_q.size();
     wait_idle(50);
-    check(take_q.size() == taken + 1, $sformatf(
-          "%0d requests taken after SUP_EN was cleared, expected the held one",
-          take_q.size() - taken));
+    check(
+        take_q.size() == taken + 1, $sformatf(
+        "%0d requests taken after SUP_EN was cleared, expected the held one", take_q.size() - taken
+        ));
     check_round(first, take_q.size(), 1'b1);
     step(3 * TICK_CYCLES);
     check(take_q.size() == taken + 1, "request after SUP_EN was cleared");
@@ -435,6 +445,44 @@ module tb_sup;
     end
   endtask
 
+  // A core reset with SUP_EN held: SupSequenceNumber starts again at 0 and the first round
+  // waits for the first tick after the reset
+  task automatic test_reset();
+    int     first;
+    longint released;
+    longint tick_at;
+    mode       = MODE_HSR_SAN;
+    life_check = 1;
+    ready_mode = READY_SLOW;
+    slow_gap   = 30;
+    fill_table(10, 1'b1);
+    first  = round_q.size();
+    sup_en = 1'b1;
+    while (round_q.size() == first || take_q.size() < round_q[first].first + 3) step();
+    rst_n <= 1'b0;
+    step(5);
+    check_round(first, take_q.size(), 1'b1);
+    reset_take = take_q.size();
+    first      = round_q.size();
+    rst_n <= 1'b1;
+    released = cycle;
+    while (round_q.size() < first + 2) step();
+    step(10);
+    sup_en = 1'b0;
+    wait_idle(50);
+    tick_at = -1;
+    foreach (tick_q[i]) begin
+      if (tick_at < 0 && tick_q[i] > released) tick_at = tick_q[i];
+    end
+    check(tick_at > 0 && round_q[first].start - tick_at == START_LATENCY, $sformatf(
+          "first round after reset at %0d, first tick at %0d", round_q[first].start, tick_at));
+    check(take_q[reset_take].cycle > tick_at, "request taken before the first tick after reset");
+    for (int r = first; r < round_q.size(); r++) begin
+      check_round(r, (r + 1 < round_q.size()) ? round_q[r+1].first : take_q.size(),
+                  r + 1 == round_q.size());
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // RECEIVE FRAMES
   // ---------------------------------------------------------------------------
@@ -444,7 +492,7 @@ module tb_sup;
     bit               hsr;
     logic [MAC_W-1:0] sa;
     nt_note_t         note;
-    bit               taken;  // the forwarding engine notes it
+    bit               taken;     // the forwarding engine notes it
     bit               learn;
     nt_learn_t        want;
   } frame_t;
@@ -458,7 +506,7 @@ module tb_sup;
     RX_PLAIN_OWN
   } rx_kind_e;
 
-  nt_learn_t learn_q   [NUM_RING][$];
+  nt_learn_t learn_q   [NUM_RING] [$];
   int        sup_want;
   int        sup_seen;
   int        learn_seen[NUM_RING];
@@ -469,17 +517,17 @@ module tb_sup;
 
   function automatic frame_t make_frame(input rx_kind_e kind, input bit vlan, input bit hsr,
                                         input bit prp);
-    frame_t           f;
-    logic [MAC_W-1:0] mac_a;
-    logic [MAC_W-1:0] redbox;
-    byte_t            tlv1_type;
-    byte_t            tlv1_len;
-    byte_t            tlv2_type;
-    byte_t            tlv2_len;
-    bit               sup;
-    int               len;
-    int               tlv2_pick;
-    byte_t            bad_types[5] = '{8'd0, 8'd19, 8'd22, 8'd24, 8'd30};
+    frame_t             f;
+    logic   [MAC_W-1:0] mac_a;
+    logic   [MAC_W-1:0] redbox;
+    byte_t              tlv1_type;
+    byte_t              tlv1_len;
+    byte_t              tlv2_type;
+    byte_t              tlv2_len;
+    bit                 sup;
+    int                 len;
+    int                 tlv2_pick;
+    byte_t              bad_types [5] = '{8'd0, 8'd19, 8'd22, 8'd24, 8'd30};
 
     sup       = kind inside {RX_SUP_VALID, RX_SUP_BAD_TYPE, RX_SUP_BAD_LEN, RX_SUP_OWN};
     f.vlan    = vlan;
@@ -601,11 +649,11 @@ module tb_sup;
       word[p]      <= '0;
       if (w == hdr_word) begin
         hdr_rec_t record = '0;
-        record.port   = port_e'(p);
-        record.sa     = f.sa;
-        record.vlan   = f.vlan;
-        record.hsr    = f.hsr;
-        record.cls    = f.note.sup ? CLASS_SUPERVISION : CLASS_PLAIN;
+        record.port = port_e'(p);
+        record.sa   = f.sa;
+        record.vlan = f.vlan;
+        record.hsr  = f.hsr;
+        record.cls  = f.note.sup ? CLASS_SUPERVISION : CLASS_PLAIN;
         hdr[p]       <= record;
         hdr_valid[p] <= 1'b1;
         @(posedge clk);
@@ -643,9 +691,15 @@ module tb_sup;
             nt_learn_t want;
             want = learn_q[p].pop_front();
             check(learn[p] == want, $sformatf(
-                  "port %0d learned mac %h type %s sup %0b, expected %h %s %0b", p, learn[p].mac,
-                  learn[p].node_type.name(), learn[p].sup, want.mac, want.node_type.name(),
-                  want.sup));
+                  "port %0d learned mac %h type %s sup %0b, expected %h %s %0b",
+                  p,
+                  learn[p].mac,
+                  learn[p].node_type.name(),
+                  learn[p].sup,
+                  want.mac,
+                  want.node_type.name(),
+                  want.sup
+                  ));
           end
         end
       end
@@ -683,8 +737,8 @@ module tb_sup;
     join
     step(40);
     for (int p = 0; p < NUM_RING; p++) begin
-      check(learn_q[p].size() == 0, $sformatf("port %0d: %0d learns missing", p,
-                                              learn_q[p].size()));
+      check(learn_q[p].size() == 0, $sformatf("port %0d: %0d learns missing", p, learn_q[p].size()
+            ));
     end
     check(sup_seen == sup_want, $sformatf("SUP_RX counted %0d, expected %0d", sup_seen, sup_want));
   endtask
@@ -694,7 +748,7 @@ module tb_sup;
     for (int i = 0; i < 24; i++) begin
       bit     vlan = i[1];
       bit     hsr = i[2];
-      frame_t f[NUM_RING];
+      frame_t f           [NUM_RING];
       for (int p = 0; p < NUM_RING; p++) begin
         f[p] = make_frame(i[0] ? RX_SUP_VALID : pick_kind(), vlan, hsr, 1'b0);
         f[p].taken = 1'b1;
@@ -710,8 +764,8 @@ module tb_sup;
     end
     step(40);
     for (int p = 0; p < NUM_RING; p++) begin
-      check(learn_q[p].size() == 0, $sformatf("port %0d: %0d learns missing", p,
-                                              learn_q[p].size()));
+      check(learn_q[p].size() == 0, $sformatf("port %0d: %0d learns missing", p, learn_q[p].size()
+            ));
     end
     check(sup_seen == sup_want, $sformatf("SUP_RX counted %0d, expected %0d", sup_seen, sup_want));
   endtask
@@ -739,6 +793,8 @@ module tb_sup;
     note          = '0;
     note_valid    = '0;
     sent_count    = 0;
+    reset_take    = 0;
+    cycle         = 0;
     sup_want      = 0;
     sup_seen      = 0;
     fill_table(0, 1'b0);
@@ -754,15 +810,15 @@ module tb_sup;
       test_mode_change();
       test_disable();
       test_empty_table();
-      check(sent_count == take_q.size(), $sformatf("SUP_SENT counted %0d, %0d taken", sent_count,
-                                                   take_q.size()));
+      test_reset();
+      check(sent_count == take_q.size(), $sformatf(
+            "SUP_SENT counted %0d, %0d taken", sent_count, take_q.size()));
       $display("sending: %0d rounds, %0d frames", round_q.size(), take_q.size());
     end
     if (test inside {"all", "receive"}) begin
       test_receive();
       test_receive_lockstep();
-      $display("receiving: %0d and %0d learns, %0d SUP_RX", learn_seen[0], learn_seen[1],
-               sup_seen);
+      $display("receiving: %0d and %0d learns, %0d SUP_RX", learn_seen[0], learn_seen[1], sup_seen);
     end
 
     if (errors == 0) begin
