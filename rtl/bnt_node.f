@@ -29,6 +29,8 @@ rtl/fwd/bnt_proxy_table.sv
 rtl/fwd/bnt_fwd_port.sv
 rtl/fwd/bnt_fwd_commit.sv
 rtl/fwd/bnt_fwd.sv
+rtl/sup/bnt_node_table_pkg.sv
+rtl/sup/bnt_node_table.sv
 rtl/ptp/bnt_tc_pkg.sv
 rtl/ptp/bnt_tc_ctx.sv
 rtl/ptp/bnt_tc_held.sv
