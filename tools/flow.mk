@@ -28,6 +28,7 @@ test-%: force
 	case $$top in \
 	  tb_bqm) dut=bnt_bqm; files="-f $(MACROS_F) -f rtl/bqm.f -f dv/bqm/tb.f" ;; \
 	  tb_dup) dut=bnt_dup; files="-f $(MACROS_F) -f rtl/dup.f -f dv/dup/tb.f" ;; \
+	  tb_node_table) dut=bnt_node_table; files="-f $(MACROS_F) -f dv/sup/tb_node_table.f" ;; \
 	  tb_tc)  dut=bnt_tc; files="-f $(MACROS_F) -f dv/tc/tb.f" ;; \
 	  tb_tx_path) dut=bnt_tx_path; files="-f $(MACROS_F) -f dv/tx/tb.f" ;; \
 	  *)      dut=bnt_node; files="-f $(MACROS_F) -f $(NODE_F) -f dv/tb/tb.f dv/model/bnt_model.c -Isw -Idv/model" ;; \
