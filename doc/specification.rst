@@ -1700,7 +1700,9 @@ Sending
 While SUP_CTRL.SUP_EN is set and LIFE_CHECK is not 0, a supervision round
 starts at the first tick after SUP_EN is set and then every LIFE_CHECK
 ticks. A round that is still running when the next one is due delays it to
-its own end. A round requests, through the frame generator and with the
+its own end, and the interval after it still counts from the tick at which it
+was due. Clearing SUP_EN, or writing LIFE_CHECK to 0, during a round ends the
+round after the request in progress. A round requests, through the frame generator and with the
 egress set {A, B}:
 
 1. one frame for the node itself,
@@ -1779,7 +1781,8 @@ frames are not taken.
 - Any other frame taken updates the entry of its SA. A new entry made this
   way gets type DANH (HSR tag) or DANP (RCT), and an existing entry keeps
   its type.
-- A MAC equal to OWN_MAC is never learned.
+- A MAC equal to OWN_MAC is never learned, and a supervision frame that
+  names it counts no SUP_RX.
 
 An update on path A (port A) or B increments that path's 32-bit frame count
 (it wraps), stamps the path with the present tick count and marks the path
@@ -1801,7 +1804,12 @@ At a scan:
   loses no path.
 
 NODE_FORGET and PATH_FORGET are up to 65,535 ticks (60,000 and 6,000 after
-reset). A mode transition leaves the table as it is.
+reset). The age of a path stops at 65,536 ticks, so a path that stays silent
+while the other keeps the node alive reads NT_AGE 65,536. A mode transition
+leaves the table as it is.
+
+The scan can find several nodes of one set removed or losing a path at once.
+Their events are issued one per cycle, all before the next tick.
 
 Software access
 ~~~~~~~~~~~~~~~
@@ -1809,7 +1817,7 @@ Software access
 A write of NT_CTRL.READ_INDEX reads the entry at NT_INDEX, and a write of
 NT_CTRL.READ_MAC looks up the MAC in NT_KEY. NT_STATUS.BUSY is set from the
 commit cycle of the write until the result registers hold the result, at
-most 32 cycles. FOUND is set when the entry is valid or the key is present,
+most 32 cycles. A write that sets both bits reads by index. FOUND is set when the entry is valid or the key is present,
 and then the result registers show the entry (MAC, type, seen and alive
 bits, counts and the age of each path at the read). Otherwise they read 0,
 and after READ_MAC, INDEX shows the index of the set's way 0. A command
