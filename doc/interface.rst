@@ -1056,8 +1056,8 @@ IRQ_STATUS
 
 SUP_CTRL, NODE_TICK, LIFE_CHECK, NODE_FORGET, PATH_FORGET
   These run the supervision rounds and the node table aging described in
-  the Bitternut-HSR specification, section Supervision. A new NODE_TICK
-  value takes effect at the next tick.
+  the Bitternut-HSR specification, section Supervision, which also says when
+  a new NODE_TICK value takes effect.
 
 NT_CTRL, NT_INDEX, NT_KEY, NT_STATUS and the result registers
   READ_INDEX reads the node table entry at NT_INDEX, and READ_MAC looks up

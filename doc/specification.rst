@@ -1692,7 +1692,10 @@ Supervision frames are forwarded and delivered by the ordinary rules, at
 priority 7. Beside that, ``bnt_sup`` sends the node's own supervision
 frames and feeds the node table from received frames. Both run on the node
 tick, which is NODE_TICK core cycles long (1 ms after reset). NODE_TICK 0
-stops the tick, and any other value must be at least 1,024.
+stops the tick, and any other value must be at least 1,024. A new value takes
+effect at once. The next tick comes NODE_TICK cycles after the previous one
+(or after the core reset), or within two cycles of the write when that many
+cycles have already passed.
 
 Sending
 ~~~~~~~
@@ -1858,7 +1861,14 @@ port A, B and C.
 
 LRE_UNIQUE, LRE_DUPLICATE and LRE_MULTI count each frame once, when the
 response to its first duplicate test returns, by the port it came from. A
-frame that takes no duplicate test counts in none of them.
+frame makes at most two tests. At its header decision it tests the forward
+bits of its cut-through copies, if it has any. At its end it tests the bits
+of its delivery and of its store-and-forward copies together, in one request.
+The first of these that asks for any bit counts. A frame that takes no
+duplicate test counts in none of them, and neither do interlink frames that
+take the own sequence number (their request sets all three bits and tests
+nothing), local frames, and the requests that clear a forward bit after a
+bad cut-through copy.
 
 - LRE_UNIQUE: the key had no live entry, so this is the first copy.
 - LRE_DUPLICATE: the key had a live entry, and no forward bit that the test
