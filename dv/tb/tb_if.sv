@@ -106,6 +106,7 @@ interface tb_core_if (
   logic   [47:0] tod_sec;
   logic   [31:0] tod_ns;
   logic   [15:0] tod_frac;
+  logic          irq;
 
   initial cycles = 0;
   always @(posedge clk) cycles <= cycles + 1;

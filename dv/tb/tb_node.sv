@@ -47,6 +47,7 @@ module tb_node #(
   assign core.tod_sec     = tod_sec;
   assign core.tod_ns      = tod_ns;
   assign core.tod_frac    = tod_frac;
+  assign core.irq         = irq;
   assign ptp_tod.tod_sec  = tod_sec;
   assign ptp_tod.tod_ns   = tod_ns;
   assign ptp_tod.tod_frac = tod_frac;

@@ -28,6 +28,7 @@ package tb_tests_pkg;
   `include "test_filter.svh"
   `include "test_hold.svh"
   `include "test_regs.svh"
+  `include "test_reg_map.svh"
   `include "test_interlink_hsr.svh"
   `include "test_runts.svh"
   `include "test_line_rate.svh"
@@ -125,6 +126,10 @@ package tb_tests_pkg;
       end
       "regs": begin
         test_regs test = new();
+        return test;
+      end
+      "reg_map": begin
+        test_reg_map test = new();
         return test;
       end
       "interlink_hsr": begin
