@@ -256,20 +256,20 @@ class test_reg_map extends tb_test;
 
   // The first few failures of one register are printed and the rest counted, so that one missing
   // register does not hide the others
-  int failures[int];
+  int failures[string];
 
-  function void fail(int addr, string text);
-    if (!failures.exists(addr)) failures[addr] = 0;
-    failures[addr]++;
-    if (failures[addr] <= 4) error(text);
+  function void fail(string key, string text);
+    if (!failures.exists(key)) failures[key] = 0;
+    failures[key]++;
+    if (failures[key] <= 4) error(text);
     else env.scoreboard.errors++;
   endfunction
 
   function void report_failures();
-    foreach (failures[addr])
-    if (failures[addr] > 4)
-      $display("%t ERROR %s (%h): %0d failed checks in all, the first 4 printed", $time,
-               name_of(addr), addr, failures[addr]);
+    foreach (failures[key])
+    if (failures[key] > 4)
+      $display("%t ERROR %s: %0d failed checks in all, the first 4 printed", $time, key,
+               failures[key]);
     $display("%t %0d checks made", $time, checks);
   endfunction
 
@@ -277,14 +277,14 @@ class test_reg_map extends tb_test;
                              string what);
     checks++;
     if (seen !== expected)
-      fail(addr, $sformatf(
+      fail({name_of(addr), " ", field}, $sformatf(
             "%s: %s (%h) %s expected %h, seen %h", what, name_of(addr), addr, field, expected, seen));
   endfunction
 
   function void expect_value(int addr, bit [31:0] expected, bit [31:0] seen, string what);
     checks++;
     if (seen !== expected)
-      fail(addr, $sformatf(
+      fail(name_of(addr), $sformatf(
             "%s: %s (%h) expected %h, seen %h (bits %h differ)",
             what,
             name_of(
