@@ -1485,6 +1485,15 @@ class test_reg_map extends tb_test;
     return base ^ (48'(n) << 12) ^ (48'(n) << 18);
   endfunction
 
+  // The counter of the event, so that a missing bit is told apart from a missing event
+  task automatic expect_count(string name, string what);
+    bit [31:0] value;
+    idle(200);
+    rd(addr_of(name), value);
+    expect_true(value != 0, $sformatf("%s: %s expected above 0, seen 0, so the event did not occur",
+                                      what, name));
+  endtask
+
   task automatic raise_irqs();
     bit [47:0] node = 48'h0200_0000_4001;
     bit [47:0] two_path = 48'h0200_0000_5003;
@@ -1524,6 +1533,7 @@ class test_reg_map extends tb_test;
     env.sink.hold = 1;
     for (int n = 0; n < 4; n++) ring(0, REMOTE_SA, 100);
     idle(400);
+    expect_count("C.TX_TAIL_DROP", "frames to a held interlink beyond QUEUE_FRAME_LIMIT 1");
     expect_irq(18, "frames to a held interlink beyond QUEUE_FRAME_LIMIT 1");
     env.sink.hold = 0;
     write_full(addr_of("QUEUE_FRAME_LIMIT"), 64);
@@ -1546,9 +1556,11 @@ class test_reg_map extends tb_test;
       frame = make(spec);
       send_ring(0, frame);
     end
+    expect_count("A.RX_LSDU_ERR", "HSR frame with a wrong LSDU size on A");
     expect_irq(23, "HSR frame with a wrong LSDU size on A");
     ring(0, REMOTE_SA, 400, ERR_FCS, OTHER_DA);
     idle(600);
+    expect_count("B.TX_BAD", "bad frame cut through from A to B");
     expect_irq(19, "bad frame cut through from A to B");
     clear_irq();
 
@@ -1566,7 +1578,10 @@ class test_reg_map extends tb_test;
     // PATH_LOST and NODE_REMOVED on a short node tick
     write_full(addr_of("NODE_FORGET"), 6);
     write_full(addr_of("PATH_FORGET"), 2);
+    // a new NODE_TICK takes effect at the next tick, and the first comes NODE_TICK reset cycles
+    // after the core reset
     write_full(addr_of("NODE_TICK"), 1024);
+    at_cycle(release_cycle + 384000 + 3 * 1024);
     ring(0, two_path, 80);
     ring(1, two_path, 80);
     for (int tick = 0; tick < 8; tick++) begin
@@ -1582,6 +1597,8 @@ class test_reg_map extends tb_test;
     set_mode(MODE_DANP);
     clear_irq();
     send_ring(0, prp_frame(REMOTE_SA, 16'(seq++), 4'hB, BROADCAST, 100));
+    idle(200);
+    expect_count("A.RX_WRONG_LAN", "DANP frame of LAN B on A");
     expect_irq(22, "DANP frame of LAN B on A");
 
     // MODE_DROP: a MODE write under a stream of interlink frames
@@ -1594,6 +1611,7 @@ class test_reg_map extends tb_test;
       end
     join
     wait_mode_idle();
+    expect_count("MODE_DROP", "MODE write under a stream of interlink frames");
     expect_irq(20, "MODE write under a stream of interlink frames");
     clear_irq();
   endtask
