@@ -54,7 +54,7 @@ class test_regs extends tb_test;
     add('h0F4, 32'd1000, 32'h0000_FFFF);  // FU_TIMEOUT
     add('h0F8, 32'd1000000, 32'h00FF_FFFF);  // PDELAY_INTERVAL
     add('h0FC, 32'd10000, 32'h00FF_FFFF);  // PDELAY_TIMEOUT
-    add('h104, 32'h0000_0000, 32'h0000_3FFF);  // IRQ_ENABLE
+    add('h104, 32'h0000_0000, 32'h00FF_FFFF);  // IRQ_ENABLE
     add('h108, 32'd3, 32'h0000_000F);  // PDELAY_FILTER
     add('h120, 32'h0000_0300, 32'h0000_0F17);  // BMCA_CTRL
     add('h124, 32'hFEF8_8080, 32'hFFFF_FFFF);  // DATASET_0
