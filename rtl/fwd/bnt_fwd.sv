@@ -7,55 +7,62 @@ module bnt_fwd
 #(
     parameter int unsigned REBOOT_CYCLES = 192_000_000
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  cfg_t                                    i_cfg,
-    input  logic       [   NUM_RING-1:0]            i_link_up,
-    input  hdr_rec_t   [NUM_INGRESS-1:0]            i_hdr,
-    input  logic       [NUM_INGRESS-1:0]            i_hdr_valid,
-    input  eof_rec_t   [NUM_INGRESS-1:0]            i_eof,
-    input  logic       [NUM_INGRESS-1:0]            i_eof_valid,
-    input  logic       [NUM_INGRESS-1:0]            i_wr_start,
-    input  logic       [NUM_INGRESS-1:0]            i_wr_admit,
-    input  handle_t    [NUM_INGRESS-1:0]            i_wr_handle,
-    input  logic       [ NUM_EGRESS-1:0]            i_egress_idle,
-    output dup_req_t                                o_dup_req,
-    output logic                                    o_dup_req_valid,
-    input  logic                                    i_dup_req_ready,
-    input  dup_rsp_t                                i_dup_rsp,
-    input  logic                                    i_dup_rsp_valid,
-    output logic                                    o_dup_flush,
-    input  logic                                    i_dup_flush_busy,
-    output logic                                    o_rsv_valid,
-    output enq_req_t                                o_rsv_req,
-    input  logic                                    i_rsv_done,
-    input  logic                                    i_rsv_ok,
-    output logic                                    o_enq_commit,
-    output logic                                    o_enq_cancel,
-    output logic                                    o_release_valid,
-    output handle_t                                 o_release_handle,
-    input  logic       [ NUM_EGRESS-1:0]            i_cut_end,
-    input  logic       [ NUM_EGRESS-1:0]            i_cut_end_bad,
-    input  logic       [ NUM_EGRESS-1:0][MAC_W-1:0] i_cut_end_sa,
-    input  logic       [ NUM_EGRESS-1:0][SEQ_W-1:0] i_cut_end_seq,
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  cfg_t                                      i_cfg,
+    input  logic       [     NUM_RING-1:0]            i_link_up,
+    input  hdr_rec_t   [  NUM_INGRESS-1:0]            i_hdr,
+    input  logic       [  NUM_INGRESS-1:0]            i_hdr_valid,
+    input  eof_rec_t   [  NUM_INGRESS-1:0]            i_eof,
+    input  logic       [  NUM_INGRESS-1:0]            i_eof_valid,
+    input  logic       [  NUM_INGRESS-1:0]            i_wr_start,
+    input  logic       [  NUM_INGRESS-1:0]            i_wr_admit,
+    input  handle_t    [  NUM_INGRESS-1:0]            i_wr_handle,
+    input  logic       [   NUM_EGRESS-1:0]            i_egress_idle,
+    output dup_req_t                                  o_dup_req,
+    output logic                                      o_dup_req_valid,
+    input  logic                                      i_dup_req_ready,
+    input  dup_rsp_t                                  i_dup_rsp,
+    input  logic                                      i_dup_rsp_valid,
+    output logic                                      o_dup_flush,
+    input  logic                                      i_dup_flush_busy,
+    output logic                                      o_rsv_valid,
+    output enq_req_t                                  o_rsv_req,
+    input  logic                                      i_rsv_done,
+    input  logic                                      i_rsv_ok,
+    output logic                                      o_enq_commit,
+    output logic                                      o_enq_cancel,
+    output logic                                      o_release_valid,
+    output handle_t                                   o_release_handle,
+    input  logic       [   NUM_EGRESS-1:0]            i_cut_end,
+    input  logic       [   NUM_EGRESS-1:0]            i_cut_end_bad,
+    input  logic       [   NUM_EGRESS-1:0][MAC_W-1:0] i_cut_end_sa,
+    input  logic       [   NUM_EGRESS-1:0][SEQ_W-1:0] i_cut_end_seq,
     /* verilator lint_off UNUSEDSIGNAL */  // the generator takes its own entries
-    input  logic       [NUM_INGRESS-1:0]            i_ctx_avail,
-    input  ptp_ctx_t   [NUM_INGRESS-1:0]            i_ctx_next,
+    input  logic       [  NUM_INGRESS-1:0]            i_ctx_avail,
+    input  ptp_ctx_t   [  NUM_INGRESS-1:0]            i_ctx_next,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       [NUM_INGRESS-1:0]            o_ctx_bind_valid,
-    output ctx_bind_t  [NUM_INGRESS-1:0]            o_ctx_bind,
-    output logic                                    o_park_valid,
-    input  logic                                    i_park_ready,
-    output ptp_ctx_t                                o_park_ctx,
-    output event_t                                  o_park_event,
-    input  logic                                    i_unpark_valid,
-    output logic                                    o_unpark_ready,
-    input  event_t                                  i_unpark_event,
-    output logic                                    o_reboot_hold,
-    output status_t                                 o_status,
-    output global_ev_t                              o_glb_ev,
-    output logic       [ NUM_EGRESS-1:0]            o_own_drop,
-    output logic       [ NUM_EGRESS-1:0]            o_wrong_lan
+    output logic       [  NUM_INGRESS-1:0]            o_ctx_bind_valid,
+    output ctx_bind_t  [  NUM_INGRESS-1:0]            o_ctx_bind,
+    output logic                                      o_park_valid,
+    input  logic                                      i_park_ready,
+    output ptp_ctx_t                                  o_park_ctx,
+    output event_t                                    o_park_event,
+    input  logic                                      i_unpark_valid,
+    output logic                                      o_unpark_ready,
+    input  event_t                                    i_unpark_event,
+    output logic                                      o_reboot_hold,
+    output status_t                                   o_status,
+    output global_ev_t                                o_glb_ev,
+    output logic       [   NUM_EGRESS-1:0]            o_own_drop,
+    output logic       [   NUM_EGRESS-1:0]            o_wrong_lan,
+    output nt_note_t   [     NUM_RING-1:0]            o_nt_note,
+    output logic       [     NUM_RING-1:0]            o_nt_note_valid,
+    input  logic       [PROXY_INDEX_W-1:0]            i_proxy_index,
+    output logic                                      o_proxy_valid,
+    output logic       [        MAC_W-1:0]            o_proxy_mac,
+    output logic       [PROXY_COUNT_W-1:0]            o_proxy_count,
+    output lre_ev_t    [   NUM_EGRESS-1:0]            o_lre_ev
 );
 
   localparam int NUM_IN = NUM_INGRESS;  // A, B, C and the local generator
@@ -193,6 +200,8 @@ module bnt_fwd
   event_t   [    NUM_IN-1:0]            cut_event;
   logic     [    NUM_IN-1:0]            eof_park;
   ptp_ctx_t [    NUM_IN-1:0]            eof_ctx;
+  nt_note_t [    NUM_IN-1:0]            nt_note;
+  logic     [    NUM_IN-1:0]            nt_note_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic     [    NUM_IN-1:0]            sa_proxy;
   logic     [    NUM_IN-1:0]            da_proxy;
@@ -257,12 +266,16 @@ module bnt_fwd
         .o_own_drop      (own_drop[p]),
         .o_wrong_lan     (wrong_lan[p]),
         .o_mode_drop     (mode_drop[p]),
-        .o_untagged      (untagged[p])
+        .o_untagged      (untagged[p]),
+        .o_nt_note_valid (nt_note_valid[p]),
+        .o_nt_note       (nt_note[p])
     );
   end
 
-  assign o_own_drop  = own_drop[NUM_EGRESS-1:0];
-  assign o_wrong_lan = wrong_lan[NUM_EGRESS-1:0];
+  assign o_own_drop      = own_drop[NUM_EGRESS-1:0];
+  assign o_wrong_lan     = wrong_lan[NUM_EGRESS-1:0];
+  assign o_nt_note       = nt_note[NUM_RING-1:0];
+  assign o_nt_note_valid = nt_note_valid[NUM_RING-1:0];
 
   // PROXY NODE TABLE
   logic [2*NUM_RING-1:0][MAC_W-1:0] proxy_key;
@@ -282,7 +295,11 @@ module bnt_fwd
       .o_lookup_hit (proxy_hit),
       .i_learn_valid(learn_valid[PORT_C]),
       .i_learn_mac  (learn_mac[PORT_C]),
-      .i_flush      (proxy_flush)
+      .i_flush      (proxy_flush),
+      .i_read_index (i_proxy_index),
+      .o_read_valid (o_proxy_valid),
+      .o_read_mac   (o_proxy_mac),
+      .o_count      (o_proxy_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -432,7 +449,8 @@ module bnt_fwd
       .o_deliv_discard (deliv_discard),
       .o_frame_done    (frame_done),
       .o_dup_idle      (dup_idle),
-      .o_cut_slot_busy (cut_slot_busy)
+      .o_cut_slot_busy (cut_slot_busy),
+      .o_lre_ev        (o_lre_ev)
   );
 
   // ---------------------------------------------------------------------------

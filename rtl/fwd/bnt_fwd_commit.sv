@@ -1,6 +1,7 @@
 // Reservation, duplicate test and in-order commit of frame copies.
 module bnt_fwd_commit
   import bnt_pkg::*;
+  import bnt_cfg_pkg::*;
   import bnt_fwd_pkg::*;
 #(
     parameter int DUP_FIFO_DEPTH = 4,
@@ -25,9 +26,7 @@ module bnt_fwd_commit
     output dup_req_t                             o_dup_req,
     output logic                                 o_dup_req_valid,
     input  logic                                 i_dup_req_ready,
-    /* verilator lint_off UNUSEDSIGNAL */  // hit is not needed, the old bits alone decide
     input  dup_rsp_t                             i_dup_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                 i_dup_rsp_valid,
     input  logic                                 i_dup_flush,
     /* verilator lint_off UNUSEDSIGNAL */  // the interlink egress never carries a cut-through copy
@@ -40,7 +39,8 @@ module bnt_fwd_commit
     output logic                                 o_deliv_discard,
     output logic                                 o_frame_done,      // end slot of a counted frame
     output logic                                 o_dup_idle,
-    output logic     [  NUM_RING-1:0]            o_cut_slot_busy    // key slot taken or about to be
+    output logic     [  NUM_RING-1:0]            o_cut_slot_busy,   // key slot taken or about to be
+    output lre_ev_t  [NUM_EGRESS-1:0]            o_lre_ev
 );
 
   localparam int RES_W = $clog2(RES_DEPTH);
@@ -49,6 +49,10 @@ module bnt_fwd_commit
   localparam int RSV_COUNT_W = $clog2(MAX_RSV + 1);
   localparam int CUT_TIMER_W = $clog2(CUT_TIMEOUT_CYCLES + 1);
   localparam int KEY_W = MAC_W + SEQ_W;
+  // Cut-through copies whose frame end has not reached the reservation result yet:
+  // four frame contexts, the end event waiting in the port and the one in issue.
+  localparam int CUT_TEST_DEPTH = 8;
+  localparam int CUT_TEST_W = $clog2(CUT_TEST_DEPTH);
 
   typedef struct packed {
     logic                  is_copy;        // else the end slot of a frame
@@ -65,15 +69,23 @@ module bnt_fwd_commit
   } res_entry_t;
 
   typedef struct packed {
+    logic                lre;        // frame's first duplicate test
+    port_e               in_port;
+    logic [NUM_RING-1:0] fwd_asked;  // fwd_b, fwd_a
+  } lre_tag_t;
+
+  typedef struct packed {
     dup_req_t              req;
     logic                  gated;
     logic [EVENT_ID_W-1:0] event_id;
+    lre_tag_t              lre;
   } dup_entry_t;
 
   typedef struct packed {
     logic [DUP_TAG_W-1:0]  tag;
     logic                  gated;
     logic [EVENT_ID_W-1:0] event_id;
+    lre_tag_t              lre;
   } pend_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -153,6 +165,9 @@ module bnt_fwd_commit
   logic       [     MAC_W-1:0] d_sa_r;
   logic       [     SEQ_W-1:0] d_seq_r;
   enq_req_t                    d_req_r;
+  port_e                       d_in_port_r;
+  logic                        d_lre_first_r;
+  logic                        d_lre_after_cut_r;
   logic                        d_hold;
   dup_bits_t                   acc_mask_r;
   dup_bits_t                   slot_mask;
@@ -178,16 +193,19 @@ module bnt_fwd_commit
 
   always_ff @(posedge i_clk) begin
     if (slot_go) begin
-      d_gated_r      <= issue_r.copy[slot_index].gated;
-      d_dup_bit_r    <= issue_r.copy[slot_index].dup_bit;
-      d_release_r    <= issue_r.release_valid;
-      d_handle_r     <= issue_r.handle;
-      d_counted_r    <= issue_r.counted;
-      d_fixed_r      <= issue_r.fixed_valid;
-      d_fixed_mask_r <= issue_r.fixed_mask;
-      d_sa_r         <= issue_r.sa;
-      d_seq_r        <= issue_r.seq;
-      d_req_r        <= issue_r.copy[slot_index].req;
+      d_gated_r         <= issue_r.copy[slot_index].gated;
+      d_dup_bit_r       <= issue_r.copy[slot_index].dup_bit;
+      d_release_r       <= issue_r.release_valid;
+      d_handle_r        <= issue_r.handle;
+      d_counted_r       <= issue_r.counted;
+      d_fixed_r         <= issue_r.fixed_valid;
+      d_fixed_mask_r    <= issue_r.fixed_mask;
+      d_sa_r            <= issue_r.sa;
+      d_seq_r           <= issue_r.seq;
+      d_req_r           <= issue_r.copy[slot_index].req;
+      d_in_port_r       <= issue_r.in_port;
+      d_lre_first_r     <= issue_r.lre_first;
+      d_lre_after_cut_r <= issue_r.lre_after_cut;
     end
   end
 
@@ -231,6 +249,61 @@ module bnt_fwd_commit
     res_push_entry.counted       = d_counted_r;
     res_push_entry.cut           = d_req_r.desc.cut;
     res_push_entry.hold          = d_hold;
+  end
+
+  // ---------------------------------------------------------------------------
+  // FIRST DUPLICATE TEST OF A FRAME
+  // ---------------------------------------------------------------------------
+  // A frame with a cut-through copy is first tested by that copy, unless its
+  // reservation failed. The answer waits here per ingress port, in frame order,
+  // until the frame's end event reaches the same stage.
+  logic     [NUM_RING-1:0][CUT_TEST_DEPTH-1:0] cut_tested_r;
+  logic     [NUM_RING-1:0][      CUT_TEST_W:0] cut_test_wr_r;
+  logic     [NUM_RING-1:0][      CUT_TEST_W:0] cut_test_rd_r;
+  logic     [NUM_RING-1:0]                     cut_test_push;
+  logic     [NUM_RING-1:0]                     cut_test_pop;
+  logic                                        d_ring_in;
+  logic                                        d_ring_index;
+  logic                                        d_cut_tested;
+  lre_tag_t                                    d_lre;
+
+  assign d_ring_in = (d_in_port_r == PORT_A) || (d_in_port_r == PORT_B);
+  assign d_ring_index = (d_in_port_r == PORT_B);
+  assign d_cut_tested = cut_tested_r[d_ring_index][cut_test_rd_r[d_ring_index][CUT_TEST_W-1:0]];
+
+  for (genvar p = 0; p < NUM_RING; p++) begin : g_cut_test
+    assign cut_test_push[p] = d_valid_r && d_copy_r && d_req_r.desc.cut
+        && (d_in_port_r == port_e'(p));
+    assign cut_test_pop[p] = d_valid_r && d_last_r && d_lre_after_cut_r
+        && (d_in_port_r == port_e'(p));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cut_test_wr_r[p] <= '0;
+        cut_test_rd_r[p] <= '0;
+      end else begin
+        if (cut_test_push[p]) begin
+          cut_test_wr_r[p] <= cut_test_wr_r[p] + 1'b1;
+        end
+        if (cut_test_pop[p]) begin
+          cut_test_rd_r[p] <= cut_test_rd_r[p] + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (cut_test_push[p]) begin
+        cut_tested_r[p][cut_test_wr_r[p][CUT_TEST_W-1:0]] <= (slot_mask != '0);
+      end
+    end
+  end
+
+  always_comb begin
+    d_lre = '0;
+    d_lre.lre       = (gated_mask != '0)
+        && (d_lre_first_r || (d_lre_after_cut_r && d_ring_in && !d_cut_tested));
+    d_lre.in_port = d_in_port_r;
+    d_lre.fwd_asked = {gated_mask.fwd_b, gated_mask.fwd_a};
   end
 
   // ---------------------------------------------------------------------------
@@ -282,6 +355,7 @@ module bnt_fwd_commit
       dup_push_entry.req.op   = DUP_OP_SET;
       dup_push_entry.gated    = (gated_mask != '0);
       dup_push_entry.event_id = event_id_r;
+      dup_push_entry.lre      = d_lre;
     end else begin
       dup_push_entry.req.mac  = clear_sa_r[clear_index];
       dup_push_entry.req.seq  = clear_seq_r[clear_index];
@@ -335,6 +409,7 @@ module bnt_fwd_commit
     pend_push_entry.tag      = dup_head.req.tag;
     pend_push_entry.gated    = dup_head.gated;
     pend_push_entry.event_id = dup_head.event_id;
+    pend_push_entry.lre      = dup_head.lre;
   end
 
   bnt_fifo #(
@@ -352,6 +427,33 @@ module bnt_fwd_commit
       .o_empty(pend_empty),
       .o_count(pend_count)
   );
+
+  // LRE EVENTS
+  lre_ev_t rsp_lre;
+  logic    rsp_multi;
+  logic    rsp_counted;
+
+  assign rsp_counted = i_dup_rsp_valid && pend_head.lre.lre;
+
+  assign rsp_multi = (i_dup_rsp.old_bits.fwd_a && pend_head.lre.fwd_asked[0])
+      || (i_dup_rsp.old_bits.fwd_b && pend_head.lre.fwd_asked[1]);
+
+  always_comb begin
+    rsp_lre             = '0;
+    rsp_lre.unique_copy = !i_dup_rsp.hit;
+    rsp_lre.duplicate   = i_dup_rsp.hit && !rsp_multi;
+    rsp_lre.multi       = i_dup_rsp.hit && rsp_multi;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_lre_ev <= '0;
+    end else begin
+      for (int p = 0; p < NUM_EGRESS; p++) begin
+        o_lre_ev[p] <= (rsp_counted && (pend_head.lre.in_port == port_e'(p))) ? rsp_lre : '0;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // RESULT QUEUE
@@ -701,6 +803,84 @@ module bnt_fwd_commit
   a_event_has_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_event_valid |-> (i_event.frame_end || i_event.copy[0].valid || i_event.copy[1].valid));
+
+  // FIRST TEST QUEUES
+  for (genvar p = 0; p < NUM_RING; p++) begin : g_cut_test_assert
+    a_cut_test_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cut_test_push[p]
+        |-> ((cut_test_wr_r[p] - cut_test_rd_r[p]) != (CUT_TEST_W + 1)'(CUT_TEST_DEPTH)));
+    a_cut_test_pop_filled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cut_test_pop[p] |-> (cut_test_wr_r[p] != cut_test_rd_r[p]));
+  end
+
+  // LRE EVENTS
+  // Every frame that makes a duplicate test gives exactly one LRE event before its
+  // buffer handle is released. Frames are told apart by their handle.
+  logic    [NUM_EGRESS-1:0] lre_port_any;
+  logic                     lre_any;
+  handle_t                  tag_handle_r   [1 << DUP_TAG_W];
+  handle_t                  lre_handle_r;
+  logic                     lre_tested_r   [     NUM_CELLS];
+  logic                     lre_counted_r  [     NUM_CELLS];
+  handle_t                  d_frame_handle;
+
+  for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_lre_any
+    assign lre_port_any[p] = (o_lre_ev[p] != '0);
+  end
+
+  assign lre_any = (lre_port_any != '0);
+  assign d_frame_handle = d_copy_r ? d_req_r.desc.handle : d_handle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (dup_push) begin
+      tag_handle_r[tag_r] <= d_frame_handle;
+    end
+    if (i_dup_rsp_valid) begin
+      lre_handle_r <= tag_handle_r[pend_head.tag];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int h = 0; h < NUM_CELLS; h++) begin
+        lre_tested_r[h]  <= 1'b0;
+        lre_counted_r[h] <= 1'b0;
+      end
+    end else begin
+      if (dup_push_event && (gated_mask != '0)) begin
+        lre_tested_r[d_frame_handle] <= 1'b1;
+      end
+      if (lre_any) begin
+        lre_counted_r[lre_handle_r] <= 1'b1;
+      end
+      if (o_release_valid) begin
+        lre_tested_r[o_release_handle]  <= 1'b0;
+        lre_counted_r[o_release_handle] <= 1'b0;
+      end
+    end
+  end
+
+  a_lre_one_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lre_port_any));
+  for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_lre_assert
+    a_lre_one_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_lre_ev[p]));
+    a_lre_no_errors :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_lre_ev[p].errors);
+  end
+  a_lre_once_per_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lre_any |-> !lre_counted_r[lre_handle_r]);
+  a_lre_every_tested_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_release_valid |-> (lre_tested_r[o_release_handle]
+                           == (lre_counted_r[o_release_handle]
+                               || (lre_any && (lre_handle_r == o_release_handle)))));
+  a_lre_not_local :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (dup_push_event && d_lre.lre) |-> (d_in_port_r != PORT_LOCAL));
 `endif
 
 endmodule

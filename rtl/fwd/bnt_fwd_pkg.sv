@@ -48,6 +48,9 @@ package bnt_fwd_pkg;
     dup_bits_t fixed_mask;
     logic [MAC_W-1:0] sa;
     logic [SEQ_W-1:0] seq;
+    port_e in_port;
+    logic lre_first;  // a duplicate test made here is the frame's first
+    logic lre_after_cut;  // first only if the frame's cut-through copy made none
   } event_t;
 
   // Header fields the decision uses.
@@ -85,6 +88,7 @@ package bnt_fwd_pkg;
     handle_t             handle;
     logic                counted;
     logic                drop;        // own frame or mode drop: no copies at all
+    logic                nt_ok;       // ring frame the node table may take
     mode_e               mode;
     logic [NET_ID_W-1:0] net_id;
     logic                lan_b;

@@ -51,7 +51,9 @@ module bnt_fwd_port
     output logic                       o_own_drop,
     output logic                       o_wrong_lan,
     output logic                       o_mode_drop,
-    output logic                       o_untagged
+    output logic                       o_untagged,
+    output logic                       o_nt_note_valid,
+    output nt_note_t                   o_nt_note
 );
 
   localparam bit RING = (PORT == PORT_A) || (PORT == PORT_B);
@@ -242,6 +244,7 @@ module bnt_fwd_port
     hdr_ctx = ctx_r[hdr_ptr_r[CTX_W-1:0]];
     hdr_ctx.counted = !i_busy;
     hdr_ctx.drop = i_busy || own_frame || ptp_drop;
+    hdr_ctx.nt_ok = RING && !own_frame && !da_link_local && (hdr_r.cls != CLASS_PDELAY);
     hdr_ctx.mode = i_mode;
     hdr_ctx.net_id = i_net_id;
     hdr_ctx.lan_b = i_lan_b;
@@ -287,11 +290,9 @@ module bnt_fwd_port
     if (!i_rst_n) begin
       o_own_drop  <= 1'b0;
       o_mode_drop <= 1'b0;
-      o_untagged  <= 1'b0;
     end else begin
       o_own_drop  <= hdr_fire && !i_busy && own_frame;
       o_mode_drop <= hdr_fire && i_busy && admit;
-      o_untagged  <= hdr_fire && !i_busy && RING && hsr_mode && !hdr_r.hsr && !runt;
     end
   end
 
@@ -317,6 +318,8 @@ module bnt_fwd_port
     cut_event.copy[0].req.desc.ctx       = hdr_ctx.ctx;
     cut_event.sa                         = hdr_r.sa;
     cut_event.seq                        = hdr_r.hsr_seq;
+    cut_event.in_port                    = PORT;
+    cut_event.lre_first                  = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -352,6 +355,7 @@ module bnt_fwd_port
   logic                  link_b;
   logic                  link_other;
   logic                  eof_take;
+  logic                  nt_take;
   logic                  local_ab;
   logic                  local_c;
   logic                  local_first;
@@ -428,6 +432,9 @@ module bnt_fwd_port
     eof_event.handle        = eof_ctx.handle;
     eof_event.sa            = eof_ctx.sa;
     eof_event.seq           = eof_ctx.hsr_seq;
+    eof_event.in_port       = PORT;
+    eof_event.lre_first     = !LOCAL && !eof_ctx.cut;
+    eof_event.lre_after_cut = !LOCAL && eof_ctx.cut;
 
     for (int c = 0; c < NUM_COPIES; c++) begin
       eof_event.copy[c].req.prio           = eof_ctx.prio;
@@ -532,22 +539,34 @@ module bnt_fwd_port
     end
   end
 
+  // NODE TABLE NOTE
+  // Frames dropped after the decision (mode transition, duplicate, admission) are
+  // still taken, so only the frame's own status and tag decide.
+  assign nt_take = eof_ctx.nt_ok && good && (eof_hsr_mode ? eof_ctx.hsr : rct_match);
+
   // END STROBES
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_wrong_lan   <= 1'b0;
-      o_learn_valid <= 1'b0;
+      o_wrong_lan     <= 1'b0;
+      o_learn_valid   <= 1'b0;
+      o_untagged      <= 1'b0;
+      o_nt_note_valid <= 1'b0;
     end else begin
       o_wrong_lan <= eof_fire && RING && (eof_ctx.mode == MODE_DANP) && eof_ctx.counted
           && eof_r.rct && !rct_match && (eof_r.status == '0);
       o_learn_valid <= eof_fire && (PORT == PORT_C) && live && eof_ctx.fwd_ok
           && ((eof_ctx.mode == MODE_HSR_SAN) || (eof_ctx.mode == MODE_HSR_PRP));
+      o_untagged <= eof_fire && RING && eof_hsr_mode && eof_ctx.counted && !eof_ctx.hsr && good;
+      o_nt_note_valid <= eof_fire && RING && nt_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (eof_fire) begin
-      o_learn_mac <= eof_ctx.sa;
+      o_learn_mac   <= eof_ctx.sa;
+      o_nt_note.sa  <= eof_ctx.sa;
+      o_nt_note.prp <= !eof_hsr_mode;
+      o_nt_note.sup <= (eof_ctx.cls == CLASS_SUPERVISION);
     end
   end
 
@@ -598,6 +617,45 @@ module bnt_fwd_port
       (o_eof_valid && !i_eof_ready) |=> o_eof_valid && $stable(
       o_eof_event
   ));
+
+  // NODE TABLE NOTE CHECKS
+  // The receive status of every end record is kept in arrival order, apart from
+  // the end FIFO, and looked up again for the frame a note names.
+  logic [CTX_DEPTH-1:0] end_bad_r;
+  logic [    CTX_W-1:0] end_in_r;
+  logic [    CTX_W-1:0] end_out_r;
+  logic                 note_bad_r;
+  logic [    MAC_W-1:0] note_own_mac_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_in_r  <= '0;
+      end_out_r <= '0;
+    end else begin
+      if (i_eof_valid) begin
+        end_in_r <= end_in_r + 1'b1;
+      end
+      if (eof_fire) begin
+        end_out_r <= end_out_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_eof_valid) begin
+      end_bad_r[end_in_r] <= (i_eof.status != '0);
+    end
+    if (eof_fire) begin
+      note_bad_r     <= end_bad_r[end_out_r];
+      note_own_mac_r <= own_mac_seen_r[eof_ptr_r[CTX_W-1:0]];
+    end
+  end
+
+  a_note_good :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_nt_note_valid |-> !note_bad_r);
+  a_note_not_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_nt_note_valid |-> (o_nt_note.sa != note_own_mac_r));
 `endif
 
 endmodule

@@ -5,13 +5,17 @@ module bnt_proxy_table
     parameter int ENTRIES = 64,
     parameter int LOOKUPS = 4
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic [LOOKUPS-1:0][MAC_W-1:0] i_lookup_mac,
-    output logic [LOOKUPS-1:0]            o_lookup_hit,
-    input  logic                          i_learn_valid,
-    input  logic [  MAC_W-1:0]            i_learn_mac,
-    input  logic                          i_flush
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic [        LOOKUPS-1:0][MAC_W-1:0] i_lookup_mac,
+    output logic [        LOOKUPS-1:0]            o_lookup_hit,
+    input  logic                                  i_learn_valid,
+    input  logic [          MAC_W-1:0]            i_learn_mac,
+    input  logic                                  i_flush,
+    input  logic [$clog2(ENTRIES)-1:0]            i_read_index,
+    output logic                                  o_read_valid,
+    output logic [          MAC_W-1:0]            o_read_mac,
+    output logic [  $clog2(ENTRIES):0]            o_count
 );
 
   localparam int INDEX_W = $clog2(ENTRIES);
@@ -76,6 +80,32 @@ module bnt_proxy_table
     end
   end
 
+  // READ PORT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_read_valid <= 1'b0;
+    end else begin
+      o_read_valid <= valid_r[i_read_index];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_read_mac <= mac_r[i_read_index];
+  end
+
+  // VALID ENTRIES
+  // Entries fill in index order and are only ever replaced once full, so a write
+  // to an invalid entry is the only change of the count.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_count <= '0;
+    end else if (i_flush) begin
+      o_count <= '0;
+    end else if (learn_write && !valid_r[next_r]) begin
+      o_count <= o_count + 1'b1;
+    end
+  end
+
 `ifndef SYNTHESIS
   // TABLE INVARIANTS
   logic [ENTRIES-1:0] duplicate_entry;
@@ -93,6 +123,12 @@ module bnt_proxy_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n) duplicate_entry == '0);
   a_flush_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> (valid_r == '0));
+  a_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_count == ($clog2(
+      ENTRIES
+  ) + 1)'($countones(
+      valid_r
+  )));
 `endif
 
 endmodule
