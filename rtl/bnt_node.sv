@@ -281,6 +281,7 @@ module bnt_node
   logic     [ NUM_EGRESS-1:0] own_drop;
   logic     [ NUM_EGRESS-1:0] wrong_lan;
   logic     [   NUM_RING-1:0] tx_active;
+  lre_ev_t  [ NUM_EGRESS-1:0] lre_ev;
 
   // PTP
   logic                [NUM_INGRESS-1:0] ctx_avail;
@@ -417,7 +418,16 @@ module bnt_node
     .o_status        (fwd_status),
     .o_glb_ev        (glb_ev),
     .o_own_drop      (own_drop),
-    .o_wrong_lan     (wrong_lan)
+    .o_wrong_lan     (wrong_lan),
+    /* verilator lint_off PINCONNECTEMPTY */  // node table and supervision not wired yet
+    .o_nt_note       (),
+    .o_nt_note_valid (),
+    .i_proxy_index   (),
+    .o_proxy_valid   (),
+    .o_proxy_mac     (),
+    .o_proxy_count   (),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .o_lre_ev        (lre_ev)
   );
 
   // ---------------------------------------------------------------------------
@@ -693,6 +703,7 @@ module bnt_node
     stat_ev.port[PORT_A].tx_underrun = underrun[RING_A];
     stat_ev.port[PORT_B].tx_underrun = underrun[RING_B];
     stat_ev.glb                      = glb_ev;
+    stat_ev.lre                      = lre_ev;
     stat_ev.tc                       = tc_ev;
     stat_ev.tc.gen_frame             = gen_frame;
     stat_ev.pdelay                   = pdelay_ev;
