@@ -6,6 +6,7 @@
 #include <string.h>
 
 #include "bnt_model_ptp.h"
+#include "bnt_model_sup.h"
 #include "bnt_node_regs.h"
 
 /* REGISTER MAP */
@@ -24,6 +25,8 @@
 #define REG_DUP_TICK BNT_DUP_TICK
 #define REG_PORT_CNT(p, k) BNT_PORT_CNT(p, k)
 #define REG_GLOBAL_CNT(k) BNT_GLOBAL_CNT(k)
+#define REG_LRE_CNT(p, k) (0x340u + 0x20u * (unsigned)(p) + 4u * (unsigned)(k))
+#define REG_PROXY_COUNT 0x1D4u
 
 /* COUNTER INDICES */
 enum {
@@ -47,6 +50,8 @@ enum {
 };
 
 enum { GLB_DUP_FWD_DISCARD, GLB_DUP_DELIV_DISCARD, GLB_MODE_DROP, GLB_UNTAGGED_RX, GLOBAL_COUNTERS };
+
+enum { LRE_ERRORS, LRE_UNIQUE, LRE_DUPLICATE, LRE_MULTI, LRE_COUNTERS };
 
 enum { MODE_DANH = 0, MODE_DANP = 1, MODE_HSR_SAN = 2, MODE_HSR_PRP = 3 };
 
@@ -210,6 +215,10 @@ static uint32_t port_cnt[BNT_MODEL_PORTS][PORT_COUNTERS];
 static uint32_t glb_cnt[GLOBAL_COUNTERS];
 static int port_dont_care[BNT_MODEL_PORTS][PORT_COUNTERS];
 static int glb_dont_care[GLOBAL_COUNTERS];
+static uint32_t lre_cnt[BNT_MODEL_PORTS][LRE_COUNTERS];
+static uint32_t lre_slack[BNT_MODEL_PORTS][LRE_COUNTERS];
+static int lre_dont_care[BNT_MODEL_PORTS][LRE_COUNTERS];
+static int lre_port = -1;  // port of the frame in hand until its first duplicate test has counted
 static expect_list_t expects[BNT_MODEL_PORTS];
 
 // Observations that arrived before their prediction: a copy cut short by the node can leave
@@ -298,6 +307,50 @@ static void counters_clear(void) {
   memset(port_dont_care, 0, sizeof port_dont_care);
   memset(glb_dont_care, 0, sizeof glb_dont_care);
   memset(lossy_dropped, 0, sizeof lossy_dropped);
+  memset(lre_cnt, 0, sizeof lre_cnt);
+  memset(lre_slack, 0, sizeof lre_slack);
+  memset(lre_dont_care, 0, sizeof lre_dont_care);
+}
+
+/* LRE COUNTERS */
+enum { LIVE_NO, LIVE_YES, LIVE_UNSURE };
+
+// Counts the frame in hand by the response to its first duplicate test: whether the key had a
+// live entry and whether a forward bit that the test asked for was set. An outcome the model
+// cannot pin gives each possible counter one count of slack.
+static void lre_note(int live, unsigned fwd_set, unsigned fwd_maybe) {
+  if (lre_port < 0) return;
+  int port = lre_port;
+  lre_port = -1;
+  if (live == LIVE_NO) {
+    lre_cnt[port][LRE_UNIQUE]++;
+    return;
+  }
+  if (live == LIVE_YES && !fwd_maybe) {
+    lre_cnt[port][fwd_set ? LRE_MULTI : LRE_DUPLICATE]++;
+    return;
+  }
+  if (live == LIVE_UNSURE) lre_slack[port][LRE_UNIQUE]++;
+  if (!fwd_set || fwd_maybe) lre_slack[port][LRE_DUPLICATE]++;
+  if (fwd_set || fwd_maybe) lre_slack[port][LRE_MULTI]++;
+}
+
+// The same for a test that the frame may not have made
+static void lre_note_open(int live, unsigned fwd_set, unsigned fwd_maybe) {
+  if (lre_port < 0) return;
+  int port = lre_port;
+  lre_port = -1;
+  if (live == LIVE_NO) lre_slack[port][LRE_UNIQUE]++;
+  if (live == LIVE_UNSURE) lre_slack[port][LRE_UNIQUE]++;
+  if (live != LIVE_NO && (!fwd_set || fwd_maybe)) lre_slack[port][LRE_DUPLICATE]++;
+  if (live != LIVE_NO && (fwd_set || fwd_maybe)) lre_slack[port][LRE_MULTI]++;
+}
+
+static void lre_unsure(int port) {
+  if (port < 0) return;
+  lre_slack[port][LRE_UNIQUE]++;
+  lre_slack[port][LRE_DUPLICATE]++;
+  lre_slack[port][LRE_MULTI]++;
 }
 
 /* DUPLICATE TABLE */
@@ -414,14 +467,18 @@ static unsigned dup_test_set(uint64_t sa, unsigned seq, unsigned mask, int *unsu
   if (entry == NULL) {
     entry = dup_find(sa, seq, 1);
     dup_allocate(entry, mask, 0);
+    lre_note(LIVE_NO, 0, 0);
     return 0;
   }
   int age = dup_age(entry);
   if (age == AGE_DEAD) {
     dup_allocate(entry, mask, 0);
+    lre_note(LIVE_NO, 0, 0);
     return 0;
   }
   unsigned old = entry->bits & mask;
+  unsigned fwd = mask & (BIT_FWD_A | BIT_FWD_B);
+  lre_note(age == AGE_UNSURE ? LIVE_UNSURE : LIVE_YES, entry->bits & fwd, entry->maybe & fwd);
   if (age == AGE_UNSURE || (entry->maybe & mask)) *unsure = 1;
   if (age == AGE_UNSURE) {
     dup_merge(entry, mask);
@@ -441,18 +498,23 @@ static unsigned dup_test_set(uint64_t sa, unsigned seq, unsigned mask, int *unsu
 // instead, no request was made, and the allocation may come with the next request.
 static unsigned dup_cut_bad(uint64_t sa, unsigned seq, unsigned bit, int maybe_store,
                             int *unsure) {
+  // A bad frame that went store-and-forward made no test at all
+  void (*note)(int, unsigned, unsigned) = maybe_store ? lre_note_open : lre_note;
   dup_entry_t *entry = dup_find(sa, seq, 0);
   if (entry == NULL) {
     entry = dup_find(sa, seq, 1);
     dup_allocate(entry, 0, maybe_store);
+    note(LIVE_NO, 0, 0);
     return 0;
   }
   int age = dup_age(entry);
   if (age == AGE_DEAD) {
     dup_allocate(entry, 0, maybe_store);
+    note(LIVE_NO, 0, 0);
     return 0;
   }
   unsigned old = entry->bits & bit;
+  note(age == AGE_UNSURE ? LIVE_UNSURE : LIVE_YES, old, entry->maybe & bit);
   if (age == AGE_UNSURE || (entry->maybe & bit)) *unsure = 1;
   if (age == AGE_UNSURE) {
     entry->maybe |= entry->bits;
@@ -505,6 +567,20 @@ static void proxy_learn(uint64_t mac) {
   }
   proxy[proxy_next] = mac;
   proxy_next = (proxy_next + 1) % PROXY_MAX;
+}
+
+/* SUPERVISION AND NODE TABLE */
+static void sup_sync(long long time_ps) {
+  bnt_sup_state_t state;
+  state.mode = regs.mode;
+  state.own_mac = regs.own_mac;
+  for (int port = 0; port < 2; port++) {
+    state.usable[port] = regs.port_en[port] && link_up[port];
+    state.speed[port] = regs.speed[port];
+  }
+  state.proxy_count = regs.mode == MODE_HSR_SAN || regs.mode == MODE_HSR_PRP ? proxy_count : 0;
+  state.proxy = proxy;
+  bnt_model_sup_advance(time_ps, &state);
 }
 
 /* PARSER */
@@ -915,6 +991,9 @@ static void hold_apply(ingress_t *in, int egress, int good, int hold, injection_
     printf("bnt_model: port %d frame seq %u holds the injection to port %d (%s)\n", in->port,
            in->parse.hsr_seq, egress, hold == HOLD_SURE ? "sure" : "unsure");
   injection->used = 0;
+  // The ring frame's own test was made at its decision, against an entry the model no longer has
+  lre_unsure(lre_port);
+  lre_port = -1;
   if (hold == HOLD_UNSURE) {
     // Either copy may have taken the port first
     ring_copy(in, egress, in->bytes, in->parse.len, !good, 1, 1);
@@ -982,9 +1061,7 @@ static void ring_in_hsr(ingress_t *in) {
   int unsure = 0;
 
   if (!parse->hsr) {
-    if (parse->decided) glb_cnt[GLB_UNTAGGED_RX]++;
-    else glb_dont_care[GLB_UNTAGGED_RX] = 1;
-    if (!in->good) glb_dont_care[GLB_UNTAGGED_RX] = 1;
+    if (in->good) glb_cnt[GLB_UNTAGGED_RX]++;
     if (in->good && addressed(parse->da) && parse->cls != BNT_CLS_PDELAY)
       deliver(in, in->bytes, parse->len, 0);
     return;
@@ -1132,6 +1209,15 @@ static void interlink_in(ingress_t *in) {
     memcpy(out, in->bytes, (size_t)parse->len);
     int len = remove_rct(out, parse->len);
     len = insert_tag(out, len, parse->tag_offset, parse->vlan, path, seq);
+    // The forward bits of both ports are taken as one test for the LRE counters
+    unsigned asked = (egress_usable(0) ? BIT_FWD_A : 0) | (egress_usable(1) ? BIT_FWD_B : 0);
+    if (asked) {
+      dup_entry_t *entry = dup_find(parse->sa, seq, 0);
+      int age = entry == NULL ? AGE_DEAD : dup_age(entry);
+      if (age == AGE_DEAD) lre_note(LIVE_NO, 0, 0);
+      else lre_note(age == AGE_UNSURE ? LIVE_UNSURE : LIVE_YES, entry->bits & asked, entry->maybe & asked);
+    }
+    lre_port = -1;
     for (int egress = 0; egress < 2; egress++) {
       if (!egress_usable(egress)) continue;
       unsigned bit = egress == 0 ? BIT_FWD_A : BIT_FWD_B;
@@ -1178,6 +1264,34 @@ static void ring_in(ingress_t *in) {
   else ring_in_hsr(in);
 }
 
+// Whether the node table takes a ring frame in this mode: good, an HSR tag in an HSR mode or a
+// valid RCT of the port's LAN in DANP, and not an own frame. *prp tells which.
+static int node_table_takes(const ingress_t *in, int mode, int *prp) {
+  const parse_t *parse = &in->parse;
+  *prp = 0;
+  if (in->port > BNT_MODEL_PORT_B || !in->good || !parse->decided) return 0;
+  if (parse->cls == BNT_CLS_PDELAY || parse->cls == BNT_CLS_LINK_LOCAL) return 0;
+  if (parse->sa == regs.own_mac) return 0;
+  if (parse->hsr) {
+    int lsdu_ok = parse->len >= parse->tag_offset + 8 &&
+                  parse->hsr_lsdu == (unsigned)(parse->len - 14 - (parse->vlan ? 4 : 0));
+    if (!lsdu_ok) return 0;
+  }
+  if (mode == MODE_DANP) {
+    *prp = 1;
+    return parse->rct && parse->rct_lan == (in->port == BNT_MODEL_PORT_A ? 0xA : 0xB);
+  }
+  if (!parse->hsr) return 0;
+  return !(mode == MODE_HSR_SAN && proxy_has(parse->sa));
+}
+
+static void node_table_learn(const ingress_t *in, int prp) {
+  const parse_t *parse = &in->parse;
+  bnt_model_sup_learn(in->port, in->bytes, parse->len, parse->payload_offset,
+                      parse->cls == BNT_CLS_SUPERVISION, parse->sa, prp, regs.own_mac,
+                      in->time_ps);
+}
+
 // The node makes the duplicate requests of a frame between its header decision and shortly after
 // its end, and the model sees only the end. The interlink byte time is taken as at 1 Gb/s, to
 // cover a sender with gaps.
@@ -1204,12 +1318,14 @@ void bnt_model_release(int port, const uint8_t *bytes, int len, long long time_p
   request_window(port, len, time_ps);
   maybe_bad_flag = 0;
   link_unsure_flag = 0;
+  lre_port = port;
   if (port == BNT_MODEL_PORT_C) {
     interlink_lsdu_check(&in);
     if (in.good) interlink_in(&in);
   } else {
     ring_in(&in);
   }
+  lre_port = -1;
 }
 
 /* DPI ENTRY POINTS */
@@ -1233,7 +1349,10 @@ void bnt_model_flush_expect(void) {
   injections_clear();
 }
 
-void bnt_model_time(long long time_ps) { now_ps = time_ps; }
+void bnt_model_time(long long time_ps) {
+  now_ps = time_ps;
+  sup_sync(time_ps);
+}
 
 void bnt_model_core_reset(void) {
   regs_reset();
@@ -1244,7 +1363,9 @@ void bnt_model_core_reset(void) {
   dup_flush();
   injections_clear();
   counters_clear();
+  lre_port = -1;
   bnt_model_ptp_reset();
+  bnt_model_sup_reset(now_ps);
 }
 
 void bnt_model_reg_write(int addr, int data, int strb) {
@@ -1254,6 +1375,7 @@ void bnt_model_reg_write(int addr, int data, int strb) {
   for (int i = 0; i < 4; i++)
     if (strb & (1 << i)) mask |= 0xFFu << (8 * i);
   unsigned a = (unsigned)addr;
+  sup_sync(now_ps);
 
   if (a == REG_CTRL) {
     if ((value & mask) & 1) counters_clear();
@@ -1311,6 +1433,7 @@ void bnt_model_reg_write(int addr, int data, int strb) {
     regs.mcast_valid[n] = (int)(regs.mcast_hi[n] >> 31);
   }
   bnt_model_ptp_reg_write(a, raw, mask);
+  bnt_model_sup_reg_write(a, raw, mask, now_ps);
 }
 
 void bnt_model_link(int port, int up) {
@@ -1337,6 +1460,7 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
   in.time_ps = time_ps;
   in.bytes = bytes;
   now_ps = time_ps;
+  sup_sync(time_ps);
   parse_frame(bytes, staged_len, &in.parse);
   request_window(port, staged_len, time_ps);
 
@@ -1355,6 +1479,20 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
   else if (status & BNT_MODEL_ST_FCS) counter = CNT_RX_FCS_ERR;
   port_cnt[port][counter]++;
   in.good = counter == CNT_RX_GOOD;
+  if (!in.good) lre_cnt[port][LRE_ERRORS]++;
+
+  // The node table takes the frame whatever later becomes of it
+  int prp = 0;
+  int takes = node_table_takes(&in, regs.mode, &prp);
+  if (flags & BNT_MODEL_FL_MODE_UNSURE) {
+    int prp_before = 0;
+    int takes_before = node_table_takes(&in, prev_mode, &prp_before);
+    if (takes != takes_before || prp != prp_before) {
+      bnt_model_sup_unsure();
+      takes = 0;
+    }
+  }
+  if (takes) node_table_learn(&in, prp);
 
   // Follow_Ups are consumed and two-step Syncs wait for theirs
   if (bnt_model_ptp_ingress(port, bytes, staged_len, in.good, time_ps, flags)) {
@@ -1371,6 +1509,7 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
     glb_dont_care[GLB_DUP_FWD_DISCARD] = 1;
     glb_dont_care[GLB_DUP_DELIV_DISCARD] = 1;
     glb_dont_care[GLB_UNTAGGED_RX] = 1;
+    for (int k = LRE_UNIQUE; k < LRE_COUNTERS; k++) lre_dont_care[port][k] = 1;
     for (int k = CNT_RX_TS_MISMATCH; k < PORT_COUNTERS; k++) port_dont_care[port][k] = 1;
     for (int k = CNT_TX_FRAMES; k < PORT_COUNTERS; k++)
       for (int p = 0; p < BNT_MODEL_PORTS; p++) port_dont_care[p][k] = 1;
@@ -1393,13 +1532,14 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
     return 0;
   }
 
+  lre_port = port;
   if (port == BNT_MODEL_PORT_C) {
     interlink_lsdu_check(&in);
     if (in.good) interlink_in(&in);
-    retry_pending();
-    return 0;
+  } else {
+    ring_in(&in);
   }
-  ring_in(&in);
+  lre_port = -1;
   retry_pending();
   return 0;
 }
@@ -1489,6 +1629,7 @@ static int consume_flag_mismatch(int port, int bad) {
 
 int bnt_model_observe(int port, int bad, int in_port, int cls, long long time_ps) {
   now_ps = time_ps;
+  sup_sync(time_ps);
   port_cnt[port][CNT_TX_FRAMES]++;
   if (bad) port_cnt[port][CNT_TX_BAD]++;
   int claim = bnt_model_ptp_claim(port, staged, staged_len);
@@ -1497,6 +1638,17 @@ int bnt_model_observe(int port, int bad, int in_port, int cls, long long time_ps
     int seen = local_number_seen(staged, staged_len, claim == BNT_MODEL_CLAIM_ONE_PORT);
     if (seen > 0) retry_pending();
     return seen < 0;
+  }
+  int own = bnt_model_sup_claim(port, staged, staged_len, regs.own_mac, time_ps, message,
+                                (int)sizeof message);
+  if (own != 0) {
+    int seen = bad ? 0 : local_number_seen(staged, staged_len, 0);
+    if (seen > 0) retry_pending();
+    if (bad && own > 0) {
+      say("port %d: own supervision frame left bad", port);
+      return 1;
+    }
+    return own < 0;
   }
   if (try_match(port, bad, in_port, cls)) return 0;
 
@@ -1606,7 +1758,30 @@ uint32_t bnt_model_counter(int addr) {
   for (int k = 0; k < GLOBAL_COUNTERS; k++)
     if ((unsigned)addr == REG_GLOBAL_CNT(k))
       return glb_dont_care[k] ? BNT_MODEL_DONT_CARE : glb_cnt[k];
+  for (int port = 0; port < BNT_MODEL_PORTS; port++)
+    for (int k = 0; k < LRE_COUNTERS; k++)
+      if ((unsigned)addr == REG_LRE_CNT(port, k)) {
+        int unknown = lre_dont_care[port][k];
+        if (k == LRE_ERRORS)
+          for (int c = CNT_RX_FCS_ERR; c <= CNT_RX_TRUNC; c++) unknown |= port_dont_care[port][c];
+        return unknown ? BNT_MODEL_DONT_CARE : lre_cnt[port][k];
+      }
+  if ((unsigned)addr == REG_PROXY_COUNT) return (uint32_t)proxy_count;
+  uint32_t value;
+  uint32_t extra;
+  if (bnt_model_sup_counter((unsigned)addr, &value, &extra)) return value;
   return BNT_MODEL_DONT_CARE;
+}
+
+// How far above bnt_model_counter a counter may read, for outcomes the model cannot pin
+uint32_t bnt_model_counter_slack(int addr) {
+  for (int port = 0; port < BNT_MODEL_PORTS; port++)
+    for (int k = 0; k < LRE_COUNTERS; k++)
+      if ((unsigned)addr == REG_LRE_CNT(port, k)) return lre_slack[port][k];
+  uint32_t value;
+  uint32_t extra;
+  if (bnt_model_sup_counter((unsigned)addr, &value, &extra)) return extra;
+  return 0;
 }
 
 void bnt_model_dont_care(int addr) {
@@ -1615,4 +1790,7 @@ void bnt_model_dont_care(int addr) {
       if ((unsigned)addr == REG_PORT_CNT(port, k)) port_dont_care[port][k] = 1;
   for (int k = 0; k < GLOBAL_COUNTERS; k++)
     if ((unsigned)addr == REG_GLOBAL_CNT(k)) glb_dont_care[k] = 1;
+  for (int port = 0; port < BNT_MODEL_PORTS; port++)
+    for (int k = 0; k < LRE_COUNTERS; k++)
+      if ((unsigned)addr == REG_LRE_CNT(port, k)) lre_dont_care[port][k] = 1;
 }

@@ -58,6 +58,7 @@ int bnt_model_outstanding(int port);
 int bnt_model_lossy_dropped(int port);
 int bnt_model_drop_optional(int port);
 uint32_t bnt_model_counter(int addr);
+uint32_t bnt_model_counter_slack(int addr);
 void bnt_model_dont_care(int addr);
 int bnt_model_unmatched(int port);
 void bnt_model_dump(int port);

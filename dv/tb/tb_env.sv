@@ -246,6 +246,10 @@ package tb_env_pkg;
         end
         void'(bnt_model_drop_optional(port));
       end
+      bnt_model_time($time);
+      for (int port = 0; port < 2; port++)
+      while (bnt_model_sup_missing(port, $time) != 0)
+      scoreboard.error($sformatf("egress %s: %s", port_name(port), bnt_model_sup_message()));
     endtask
 
     task automatic check_counters(bit quiet = 1);
@@ -269,6 +273,100 @@ package tb_env_pkg;
           scoreboard.error($sformatf("global counter %0d: read %0d, model %0d", k, value, expected
                            ));
       end
+      check_lre_counters(quiet);
+    endtask
+
+    // A counter the model cannot pin reads within its slack above the model's value
+    function automatic void compare_counter(string what, bit [31:0] value, int addr, bit quiet);
+      int unsigned expected = bnt_model_counter(addr);
+      int unsigned slack = bnt_model_counter_slack(addr);
+      if (!quiet && value != 0) $display("  %s = %0d", what, value);
+      if (expected == DONT_CARE) return;
+      if (value < expected || value > expected + slack)
+        scoreboard.error($sformatf(
+                         "%s: read %0d, model %0d%s",
+                         what,
+                         value,
+                         expected,
+                         slack != 0 ? $sformatf(" to %0d", expected + slack) : ""
+                         ));
+    endfunction
+
+    task automatic check_lre_counters(bit quiet = 1);
+      bit [31:0] value;
+      bnt_model_time($time);
+      for (int port = 0; port < 3; port++)
+      for (int k = 0; k < 4; k++) begin
+        reg_read(lre_counter(port, k), value);
+        compare_counter($sformatf("%s %s", lre_name(k), port_name(port)), value,
+                        lre_counter(port, k), quiet);
+      end
+      for (int k = 0; k < 7; k++) begin
+        reg_read(node_counter(k), value);
+        compare_counter(node_counter_name(k), value, node_counter(k), quiet);
+      end
+      reg_read(REG_NODE_COUNT, value);
+      compare_counter("NODE_COUNT", value, REG_NODE_COUNT, quiet);
+      reg_read(REG_PROXY_COUNT, value);
+      compare_counter("PROXY_COUNT", value, REG_PROXY_COUNT, quiet);
+    endtask
+
+    // IRQ_STATUS bits of the node table events against the model
+    task automatic check_irq_node();
+      bit [31:0] value;
+      int unsure;
+      int unsigned expected;
+      bnt_model_time($time);
+      reg_read(REG_IRQ_STATUS, value);
+      expected = bnt_model_irq_node(unsure);
+      for (int bit_index = IRQ_NODE_ADDED; bit_index <= IRQ_NODE_TABLE_FULL; bit_index++)
+      if (!unsure[bit_index] && value[bit_index] != expected[bit_index])
+        scoreboard.error($sformatf("IRQ_STATUS bit %0d reads %0d, model %0d", bit_index,
+                                   value[bit_index], expected[bit_index]));
+    endtask
+
+    // ---------------------------------------------------------------------------
+    // NODE TABLE ACCESS
+    // ---------------------------------------------------------------------------
+    // One READ_INDEX or READ_MAC command, its result checked against the model. BUSY must
+    // clear within 32 cycles of the command; a read of NT_STATUS adds a few cycles of its own.
+    task automatic nt_read(bit by_mac, int index, bit [47:0] mac = 0, output bit found);
+      bit [31:0] status;
+      bit [31:0] mac_lo;
+      bit [31:0] mac_hi;
+      bit [31:0] count_a;
+      bit [31:0] count_b;
+      bit [31:0] age_a;
+      bit [31:0] age_b;
+      longint command_ps;
+      int polls = 0;
+      if (by_mac) begin
+        reg_write(REG_NT_KEY_LO, mac[31:0]);
+        reg_write(REG_NT_KEY_HI, {16'h0, mac[47:32]});
+      end else begin
+        reg_write(REG_NT_INDEX, 32'(index));
+      end
+      reg_write(REG_NT_CTRL, by_mac ? 32'h2 : 32'h1);
+      command_ps = $time;
+      do begin
+        reg_read(REG_NT_STATUS, status);
+      end while (status[0] && ++polls < 20);
+      if (status[0] || $time - command_ps > longint'(44 * CORE_PERIOD_PS))
+        scoreboard.error($sformatf("node table %s: BUSY for %0d ns", by_mac ? "READ_MAC" : "READ_INDEX",
+                                   ($time - command_ps) / 1000));
+      reg_read(REG_NT_MAC_LO, mac_lo);
+      reg_read(REG_NT_MAC_HI, mac_hi);
+      reg_read(REG_NT_COUNT_A, count_a);
+      reg_read(REG_NT_COUNT_B, count_b);
+      reg_read(REG_NT_AGE_A, age_a);
+      reg_read(REG_NT_AGE_B, age_b);
+      bnt_model_time($time);
+      found = status[1];
+      if (bnt_model_nt_check(
+              by_mac, index, longint'(mac), command_ps, int'(status), int'(mac_lo), int'(mac_hi),
+              int'(count_a), int'(count_b), int'(age_a), int'(age_b)
+          ) != 0)
+        scoreboard.error(bnt_model_sup_message());
     endtask
 
     function void close();

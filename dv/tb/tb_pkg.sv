@@ -43,6 +43,34 @@ package tb_pkg;
   import "DPI-C" function int bnt_model_lossy_dropped(input int port);
   import "DPI-C" function int unsigned bnt_model_counter(input int addr);
   import "DPI-C" function void bnt_model_dont_care(input int addr);
+  import "DPI-C" function int unsigned bnt_model_counter_slack(input int addr);
+  import "DPI-C" function int bnt_model_sup_missing(
+    input int port,
+    input longint time_ps
+  );
+  import "DPI-C" function string bnt_model_sup_message();
+  import "DPI-C" function longint bnt_model_tick_time(
+    input longint after_ps,
+    input int ahead
+  );
+  import "DPI-C" function int bnt_model_nt_check(
+    input int by_mac,
+    input int index,
+    input longint mac,
+    input longint time_ps,
+    input int status,
+    input int mac_lo,
+    input int mac_hi,
+    input int count_a,
+    input int count_b,
+    input int age_a,
+    input int age_b
+  );
+  import "DPI-C" function int bnt_model_nt_mac(
+    input int index,
+    output longint mac
+  );
+  import "DPI-C" function int unsigned bnt_model_irq_node(output int unsure);
   import "DPI-C" function int bnt_model_unmatched(input int port);
   import "DPI-C" function void bnt_model_dump(input int port);
 
@@ -103,8 +131,46 @@ package tb_pkg;
   localparam int REG_DUP_FORGET = 'h060;
   localparam int REG_DUP_TICK = 'h064;
   localparam int REG_IRQ_STATUS = 'h100;
+  localparam int REG_SUP_CTRL = 'h190;
+  localparam int REG_NODE_TICK = 'h194;
+  localparam int REG_LIFE_CHECK = 'h198;
+  localparam int REG_NODE_FORGET = 'h19C;
+  localparam int REG_PATH_FORGET = 'h1A0;
+  localparam int REG_NT_CTRL = 'h1A4;
+  localparam int REG_NT_INDEX = 'h1A8;
+  localparam int REG_NT_KEY_LO = 'h1AC;
+  localparam int REG_NT_KEY_HI = 'h1B0;
+  localparam int REG_NT_STATUS = 'h1B4;
+  localparam int REG_NT_MAC_LO = 'h1B8;
+  localparam int REG_NT_MAC_HI = 'h1BC;
+  localparam int REG_NT_COUNT_A = 'h1C0;
+  localparam int REG_NT_COUNT_B = 'h1C4;
+  localparam int REG_NT_AGE_A = 'h1C8;
+  localparam int REG_NT_AGE_B = 'h1CC;
+  localparam int REG_NODE_COUNT = 'h1D0;
+  localparam int REG_PROXY_COUNT = 'h1D4;
   localparam int REG_PORT_CNT = 'h200;
   localparam int REG_GLOBAL_CNT = 'h2C0;
+  localparam int REG_LRE_CNT = 'h340;
+  localparam int REG_NODE_CNT = 'h3A0;
+
+  localparam int LRE_ERRORS = 0;
+  localparam int LRE_UNIQUE = 1;
+  localparam int LRE_DUPLICATE = 2;
+  localparam int LRE_MULTI = 3;
+
+  localparam int NODE_SUP_SENT = 0;
+  localparam int NODE_SUP_RX = 1;
+  localparam int NODE_ADDED = 2;
+  localparam int NODE_REMOVED = 3;
+  localparam int NODE_TABLE_FULL = 4;
+  localparam int NODE_A_PATH_LOST = 5;
+  localparam int NODE_B_PATH_LOST = 6;
+
+  localparam int IRQ_NODE_ADDED = 14;
+  localparam int IRQ_NODE_REMOVED = 15;
+  localparam int IRQ_PATH_LOST = 16;
+  localparam int IRQ_NODE_TABLE_FULL = 17;
 
   localparam int CNT_RX_GOOD = 0;
   localparam int CNT_RX_FCS_ERR = 1;
@@ -131,6 +197,35 @@ package tb_pkg;
 
   function automatic int global_counter(int k);
     return REG_GLOBAL_CNT + 4 * k;
+  endfunction
+
+  function automatic int lre_counter(int port, int k);
+    return REG_LRE_CNT + 'h20 * port + 4 * k;
+  endfunction
+
+  function automatic int node_counter(int k);
+    return REG_NODE_CNT + 4 * k;
+  endfunction
+
+  function automatic string lre_name(int k);
+    case (k)
+      LRE_ERRORS: return "LRE_ERRORS";
+      LRE_UNIQUE: return "LRE_UNIQUE";
+      LRE_DUPLICATE: return "LRE_DUPLICATE";
+      default: return "LRE_MULTI";
+    endcase
+  endfunction
+
+  function automatic string node_counter_name(int k);
+    case (k)
+      NODE_SUP_SENT: return "SUP_SENT";
+      NODE_SUP_RX: return "SUP_RX";
+      NODE_ADDED: return "NODE_ADDED";
+      NODE_REMOVED: return "NODE_REMOVED";
+      NODE_TABLE_FULL: return "NODE_TABLE_FULL";
+      NODE_A_PATH_LOST: return "A_PATH_LOST";
+      default: return "B_PATH_LOST";
+    endcase
   endfunction
 
   function automatic string port_name(int port);
