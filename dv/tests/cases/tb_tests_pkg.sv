@@ -60,6 +60,7 @@ package tb_tests_pkg;
   `include "test_bmca_change.svh"
   `include "test_servo_gm_interlink.svh"
   `include "test_bmca_redbox.svh"
+  `include "test_node_table.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -153,6 +154,34 @@ package tb_tests_pkg;
       end
       "node_ts_pairing": begin
         test_ts_pairing test = new();
+        return test;
+      end
+      "sup_rx": begin
+        test_sup_rx test = new();
+        return test;
+      end
+      "nt_full": begin
+        test_nt_full test = new();
+        return test;
+      end
+      "nt_aging": begin
+        test_nt_aging test = new();
+        return test;
+      end
+      "sup_send_danh": begin
+        test_sup_send test = new(MODE_DANH);
+        return test;
+      end
+      "sup_send_danp": begin
+        test_sup_send test = new(MODE_DANP);
+        return test;
+      end
+      "sup_send_san": begin
+        test_sup_send test = new(MODE_HSR_SAN);
+        return test;
+      end
+      "sup_send_prp": begin
+        test_sup_send test = new(MODE_HSR_PRP);
         return test;
       end
       "node_proxy_filter": begin
