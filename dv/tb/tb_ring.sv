@@ -748,6 +748,294 @@ module tb_ring #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // NODE TABLE IN THE RING
+  // ---------------------------------------------------------------------------
+  // Every node sends supervision rounds on a 1,024-cycle tick. Each node must hold the others of
+  // its network with both paths alive. Ring link 1 is then cut: the paths whose frames crossed it
+  // are lost, and the counters say which. After the link is back, node 3 and node 5 stop their
+  // rounds and are removed by the others after NODE_FORGET ticks.
+  localparam int NT_TICK = 1024;
+  localparam int NT_LIFE_CHECK = 2;
+  localparam int NT_PATH_FORGET = 6;
+  localparam int NT_NODE_FORGET = 14;
+  localparam longint NT_TICK_PS = longint'(NT_TICK * CORE_PERIOD_PS);
+
+  int nt_lost[NODES][2];  // paths lost by the cut, per receiver and path
+  longint nt_cut_ps[$];  // link 1 cut or restored
+
+  task automatic nt_start(int n);
+    tb_axil axil = tb_slots::axil[n];
+    axil.write(REG_NODE_TICK, NT_TICK);
+    axil.write(REG_LIFE_CHECK, NT_LIFE_CHECK);
+    axil.write(REG_PATH_FORGET, NT_PATH_FORGET);
+    axil.write(REG_NODE_FORGET, NT_NODE_FORGET);
+    axil.write(REG_SUP_CTRL, 1);
+  endtask
+
+  // Monitor of the frames that node n sends, or receives, on a port
+  function automatic int tx_monitor(int n, int port);
+    if (n < HSR_NODES) return port == PORT_B ? 2 * n : 2 * ((n + HSR_NODES - 1) % HSR_NODES) + 1;
+    return 2 * (port == PORT_A ? 4 : 5) + (n - HSR_NODES);
+  endfunction
+
+  function automatic int rx_monitor(int n, int port);
+    if (n < HSR_NODES) return port == PORT_A ? 2 * ((n + HSR_NODES - 1) % HSR_NODES) : 2 * n + 1;
+    return 2 * (port == PORT_A ? 4 : 5) + (1 - (n - HSR_NODES));
+  endfunction
+
+  // Body offset of a supervision frame, or -1 for any other frame
+  function automatic int sup_body(bytes_t frame);
+    int offset = 12;
+    if (frame.size() < 60 || {frame[0], frame[1], frame[2], frame[3], frame[4]} != 40'h0115_4E00_01)
+      return -1;
+    if (get16(frame, offset) == 16'h892F) offset += 6;
+    if (get16(frame, offset) != 16'h88FB) return -1;
+    return offset + 2;
+  endfunction
+
+  function automatic bit [47:0] mac_at(bytes_t frame, int offset);
+    bit [47:0] mac;
+    for (int i = 0; i < 6; i++) mac = {mac[39:0], frame[offset+i]};
+    return mac;
+  endfunction
+
+  // Whether the frames of ring node s reach ring node r on a port: eastward over links s to
+  // r - 1 into A, westward over links r to s - 1 into B
+  function automatic bit ring_path(int r, int s, int port);
+    int link = port == PORT_A ? s : r;
+    int last = port == PORT_A ? (r + HSR_NODES - 1) % HSR_NODES : (s + HSR_NODES - 1) % HSR_NODES;
+    forever begin
+      if (cut[link]) return 0;
+      if (link == last) return 1;
+      link = (link + 1) % HSR_NODES;
+    end
+  endfunction
+
+  function automatic bit same_network(int n, int m);
+    return n != m && (n < HSR_NODES) == (m < HSR_NODES);
+  endfunction
+
+  task automatic nt_lookup(int n, bit [47:0] mac, output bit [31:0] status);
+    int polls = 0;
+    tb_axil axil = tb_slots::axil[n];
+    axil.write(REG_NT_KEY_LO, mac[31:0]);
+    axil.write(REG_NT_KEY_HI, {16'h0, mac[47:32]});
+    axil.write(REG_NT_CTRL, 32'h2);
+    do begin
+      axil.read(REG_NT_STATUS, status);
+    end while (status[0] && ++polls < 20);
+    if (status[0]) scoreboard.error($sformatf("node %0d: NT_STATUS stays BUSY", n));
+  endtask
+
+  // Entry of node m at node n: present or not, and the alive bit of each path
+  task automatic nt_expect(string phase, int n, int m, bit found, bit alive_a, bit alive_b);
+    bit [31:0] status;
+    bit [1:0] node_type = m < HSR_NODES ? 2'd0 : 2'd1;
+    nt_lookup(n, NODE_MAC + m, status);
+    if (status[1] != found || (found && (status[17:16] != node_type || status[18] != alive_a ||
+                                         status[19] != alive_b || status[21:20] != 2'b11)))
+      scoreboard.error($sformatf(
+                       "%s: node %0d entry of node %0d status %h, expected found %0d type %0d alive A %0d B %0d seen both",
+                       phase, n, m, status, found, node_type, alive_a, alive_b));
+  endtask
+
+  task automatic nt_wait_ticks(int ticks);
+    #(longint'(ticks) * NT_TICK_PS);
+  endtask
+
+  function automatic int own_sup_count(int n, int port, output bit consecutive);
+    int count = 0;
+    int body;
+    bytes_t frame;
+    int monitor_index = tx_monitor(n, port);
+    consecutive = 1;
+    foreach (monitor[monitor_index].out_log[k]) begin
+      frame = monitor[monitor_index].out_log[k];
+      body = sup_body(frame);
+      if (body < 0 || frame_sa(frame) != NODE_MAC + n) continue;
+      if (get16(frame, body + 2) != 16'(count)) consecutive = 0;
+      count++;
+    end
+    return count;
+  endfunction
+
+  // Supervision frames of other nodes that reached node n whole, and those that a toggle of
+  // link 1 may have cut
+  function automatic void sup_arrivals(int n, output int sure, output int unsure);
+    int body;
+    bytes_t frame;
+    bit near;
+    sure = 0;
+    unsure = 0;
+    for (int port = 0; port < 2; port++) begin
+      int monitor_index = rx_monitor(n, port);
+      foreach (monitor[monitor_index].out_log[k]) begin
+        frame = monitor[monitor_index].out_log[k];
+        body = sup_body(frame);
+        if (body < 0 || frame_sa(frame) == NODE_MAC + n) continue;
+        near = 0;
+        foreach (nt_cut_ps[c])
+        if (monitor[monitor_index].sfd_out_log[k] > nt_cut_ps[c] - 2_000_000 &&
+            monitor[monitor_index].sfd_out_log[k] < nt_cut_ps[c] + 2_000_000)
+          near = 1;
+        if (near && (monitor_index == 2 || monitor_index == 3)) unsure++;
+        else if (monitor_index == 2 || monitor_index == 3) begin
+          // Frames sent while link 1 was cut never arrived
+          bit down = 0;
+          for (int c = 0; c + 1 < nt_cut_ps.size(); c += 2)
+          if (monitor[monitor_index].sfd_out_log[k] >= nt_cut_ps[c] &&
+              monitor[monitor_index].sfd_out_log[k] < nt_cut_ps[c+1])
+            down = 1;
+          if (!down) sure++;
+        end else sure++;
+      end
+    end
+  endfunction
+
+  task automatic run_node_table();
+    bit [31:0] value;
+    bit [31:0] lost_a;
+    bit [31:0] lost_b;
+    bit consecutive;
+    int sent;
+    int sure;
+    int unsure;
+    int polls;
+    bit ready;
+    for (int n = 0; n < NODES; n++) begin
+      automatic int node = n;
+      fork
+        nt_start(node);
+      join_none
+    end
+    wait fork;
+
+    // The first rounds come at the first tick of the new period
+    polls = 0;
+    do begin
+      #(1_000_000);
+      ready = 1;
+      for (int n = 0; n < NODES; n++) if (own_sup_count(n, PORT_B, consecutive) < 3) ready = 0;
+    end while (!ready && ++polls < 2000);
+    if (!ready) scoreboard.error("not every node sent three supervision rounds");
+    $display("%t supervision rounds running on every node", $time);
+    nt_wait_ticks(2 * NT_LIFE_CHECK);
+
+    for (int n = 0; n < NODES; n++) begin
+      tb_slots::axil[n].read(REG_NODE_COUNT, value);
+      if (value != (n < HSR_NODES ? HSR_NODES - 1 : 1))
+        scoreboard.error($sformatf("node %0d: NODE_COUNT %0d", n, value));
+      for (int m = 0; m < NODES; m++) if (same_network(n, m)) nt_expect("ring whole", n, m, 1, 1, 1);
+    end
+
+    // A cut of link 1: which paths die follows from where the frames cross it
+    cut[1] = 1;
+    nt_cut_ps.push_back($time);
+    $display("%t ring link 1 cut", $time);
+    nt_wait_ticks(NT_PATH_FORGET + NT_LIFE_CHECK + 4);
+    for (int r = 0; r < HSR_NODES; r++) begin
+      nt_lost[r][0] = 0;
+      nt_lost[r][1] = 0;
+      for (int s = 0; s < HSR_NODES; s++) begin
+        if (s == r) continue;
+        nt_expect("link 1 cut", r, s, 1, ring_path(r, s, PORT_A), ring_path(r, s, PORT_B));
+        for (int port = 0; port < 2; port++) if (!ring_path(r, s, port)) nt_lost[r][port]++;
+      end
+      tb_slots::axil[r].read(node_counter(NODE_A_PATH_LOST), lost_a);
+      tb_slots::axil[r].read(node_counter(NODE_B_PATH_LOST), lost_b);
+      tb_slots::axil[r].read(REG_IRQ_STATUS, value);
+      $display("RING node %0d after the cut: A_PATH_LOST %0d B_PATH_LOST %0d, IRQ_STATUS %h", r,
+               lost_a, lost_b, value);
+      if (lost_a != nt_lost[r][0] || lost_b != nt_lost[r][1] || value[IRQ_PATH_LOST] != 1)
+        scoreboard.error($sformatf(
+                         "node %0d: A_PATH_LOST %0d B_PATH_LOST %0d PATH_LOST %0d, expected %0d %0d 1",
+                         r, lost_a, lost_b, value[IRQ_PATH_LOST], nt_lost[r][0], nt_lost[r][1]));
+    end
+
+    // The link is back, then node 3 and node 5 leave
+    cut[1] = 0;
+    nt_cut_ps.push_back($time);
+    $display("%t ring link 1 restored", $time);
+    nt_wait_ticks(NT_LIFE_CHECK + 4);
+    for (int n = 0; n < HSR_NODES; n++)
+    for (int m = 0; m < HSR_NODES; m++) if (same_network(n, m)) nt_expect("link back", n, m, 1, 1, 1);
+    tb_slots::axil[3].write(REG_SUP_CTRL, 0);
+    tb_slots::axil[5].write(REG_SUP_CTRL, 0);
+    $display("%t nodes 3 and 5 stop their rounds", $time);
+    nt_wait_ticks(NT_NODE_FORGET + NT_LIFE_CHECK + 4);
+    for (int n = 0; n < NODES; n++) begin
+      int gone = n < HSR_NODES ? 3 : 5;
+      for (int m = 0; m < NODES; m++) begin
+        if (!same_network(n, m)) continue;
+        if (m == gone) nt_expect("node left", n, m, 0, 0, 0);
+        else if (n != gone) nt_expect("node left", n, m, 1, 1, 1);
+      end
+    end
+
+    // Counters, with every round stopped
+    for (int n = 0; n < NODES; n++) tb_slots::axil[n].write(REG_SUP_CTRL, 0);
+    wait_quiet(10);
+    for (int n = 0; n < NODES; n++) begin
+      int others = n < HSR_NODES ? HSR_NODES - 1 : 1;
+      bit leaves = n == 3 || n == 5;
+      sent = own_sup_count(n, PORT_B, consecutive);
+      if (!consecutive) scoreboard.error($sformatf("node %0d: SupSequenceNumber not consecutive", n));
+      if (own_sup_count(n, PORT_A, consecutive) != sent)
+        scoreboard.error($sformatf("node %0d: own supervision frames differ on A and B", n));
+      tb_slots::axil[n].read(node_counter(NODE_SUP_SENT), value);
+      if (value != sent) scoreboard.error($sformatf("node %0d: SUP_SENT %0d, sent %0d", n, value, sent));
+      sup_arrivals(n, sure, unsure);
+      tb_slots::axil[n].read(node_counter(NODE_SUP_RX), value);
+      if (value < sure || value > sure + unsure)
+        scoreboard.error($sformatf("node %0d: SUP_RX %0d, expected %0d to %0d", n, value, sure,
+                                   sure + unsure));
+      tb_slots::axil[n].read(node_counter(NODE_ADDED), value);
+      if (value != others) scoreboard.error($sformatf("node %0d: NODE_ADDED %0d", n, value));
+      tb_slots::axil[n].read(node_counter(NODE_REMOVED), value);
+      if (value != (leaves ? 0 : 1)) scoreboard.error($sformatf("node %0d: NODE_REMOVED %0d", n, value));
+      tb_slots::axil[n].read(node_counter(NODE_TABLE_FULL), value);
+      if (value != 0) scoreboard.error($sformatf("node %0d: NODE_TABLE_FULL %0d", n, value));
+      // A node that leaves falls silent on both paths within a tick or so, which may lose one
+      for (int port = 0; port < 2; port++) begin
+        int expected = n < HSR_NODES ? nt_lost[n][port] : 0;
+        tb_slots::axil[n].read(node_counter(port == 0 ? NODE_A_PATH_LOST : NODE_B_PATH_LOST), value);
+        if (value < expected || value > expected + (leaves ? 0 : 1))
+          scoreboard.error($sformatf("node %0d: %s %0d, expected %0d%s", n,
+                                     node_counter_name(NODE_A_PATH_LOST + port), value, expected,
+                                     leaves ? "" : " or one more"));
+      end
+      tb_slots::axil[n].read(REG_IRQ_STATUS, value);
+      if (value[IRQ_NODE_ADDED] != 1 || value[IRQ_NODE_REMOVED] != !leaves || value[IRQ_NODE_TABLE_FULL] != 0)
+        scoreboard.error($sformatf("node %0d: IRQ_STATUS %h", n, value));
+      check_ring_lre(n);
+      $display("RING node %0d: SUP_SENT %0d, SUP_RX within %0d to %0d", n, sent, sure, sure + unsure);
+    end
+  endtask
+
+  // The LRE counters of a node that saw supervision frames only: no frame counts LRE_MULTI or
+  // arrives on C, and every copy that reached the node whole counts once in UNIQUE or DUPLICATE
+  task automatic check_ring_lre(int n);
+    bit [31:0] value;
+    int sure;
+    int unsure;
+    int tested = 0;
+    for (int port = 0; port < 3; port++) begin
+      tb_slots::axil[n].read(lre_counter(port, LRE_MULTI), value);
+      if (value != 0) scoreboard.error($sformatf("node %0d: LRE_MULTI %s %0d", n, port_name(port), value));
+      for (int k = LRE_ERRORS; k <= LRE_DUPLICATE; k++) begin
+        tb_slots::axil[n].read(lre_counter(port, k), value);
+        if (port == PORT_C && value != 0)
+          scoreboard.error($sformatf("node %0d: %s c %0d", n, lre_name(k), value));
+        if (k != LRE_ERRORS && port != PORT_C) tested += value;
+      end
+    end
+    sup_arrivals(n, sure, unsure);
+    if (tested < sure || tested > sure + unsure)
+      scoreboard.error($sformatf("node %0d: LRE_UNIQUE and LRE_DUPLICATE sum to %0d, expected %0d to %0d",
+                                 n, tested, sure, sure + unsure));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // TEST
   // ---------------------------------------------------------------------------
   initial begin
@@ -801,6 +1089,7 @@ module tb_ring #(
       "ring_san_proxy_full": run_san_proxy_full();
       "ring_reboot_seq": run_reboot_seq();
       "ring_mode_change": run_mode_change();
+      "ring_node_table": run_node_table();
       default: scoreboard.error($sformatf("unknown test %s", test_name));
     endcase
 
