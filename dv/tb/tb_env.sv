@@ -380,6 +380,47 @@ package tb_env_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // COUNTER RELATIONS WITHOUT A MODEL
+  // ---------------------------------------------------------------------------
+  // For the nodes of the ring tops, which run without a model of their own: LRE_ERRORS is the
+  // sum of the six ordered error counters of its port, a tested frame is a received one, and
+  // the node table's count follows from its added and removed nodes.
+  task automatic check_node_relations(tb_axil axil, tb_scoreboard scoreboard, string who);
+    bit [31:0] value;
+    bit [31:0] errors;
+    bit [31:0] good;
+    bit [31:0] tested;
+    bit [31:0] added;
+    bit [31:0] removed;
+    for (int port = 0; port < 3; port++) begin
+      errors = 0;
+      for (int k = CNT_RX_FCS_ERR; k <= CNT_RX_TRUNC; k++) begin
+        axil.read(port_counter(port, k), value);
+        errors += value;
+      end
+      axil.read(port_counter(port, CNT_RX_GOOD), good);
+      axil.read(lre_counter(port, LRE_ERRORS), value);
+      if (value != errors)
+        scoreboard.error($sformatf("%s: LRE_ERRORS %s %0d, ordered error counters %0d", who,
+                                   port_name(port), value, errors));
+      tested = 0;
+      for (int k = LRE_UNIQUE; k <= LRE_MULTI; k++) begin
+        axil.read(lre_counter(port, k), value);
+        tested += value;
+      end
+      if (tested > good + errors)
+        scoreboard.error($sformatf("%s: %0d frames of %s counted by their duplicate test, %0d received",
+                                   who, tested, port_name(port), good + errors));
+    end
+    axil.read(node_counter(NODE_ADDED), added);
+    axil.read(node_counter(NODE_REMOVED), removed);
+    axil.read(REG_NODE_COUNT, value);
+    if (value != added - removed)
+      scoreboard.error($sformatf("%s: NODE_COUNT %0d, NODE_ADDED %0d, NODE_REMOVED %0d", who, value,
+                                 added, removed));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // FRAME HELPERS
   // ---------------------------------------------------------------------------
   int unsigned next_frame_id = 1;

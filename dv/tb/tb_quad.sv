@@ -893,6 +893,8 @@ module tb_quad #(
     endcase
 
     for (int n = 0; n < NODES; n++)
+    check_node_relations(tb_slots::axil[n], scoreboard, $sformatf("node %0d", n));
+    for (int n = 0; n < NODES; n++)
     if (!is_quad(n)) begin
       tb_slots::source[n].pcap.close();
       tb_slots::sink[n].pcap.close();

@@ -1093,6 +1093,8 @@ module tb_ring #(
       default: scoreboard.error($sformatf("unknown test %s", test_name));
     endcase
 
+    for (int n = 0; n < NODES; n++)
+    check_node_relations(tb_slots::axil[n], scoreboard, $sformatf("node %0d", n));
     close_captures();
     if (scoreboard.errors != 0)
       $error("TEST %s FAILED with %0d errors", test_name, scoreboard.errors);
