@@ -1187,9 +1187,11 @@ static void interlink_in(ingress_t *in) {
   // Link-local DAs and Pdelay frames belong to the link to the interlink neighbour
   if ((parse->da >> 4) == (0x0180C2000000ull >> 4) || parse->cls == BNT_CLS_PDELAY) return;
 
+  // A frame that takes the own sequence number sets its bits and tests nothing
   if (mode == MODE_DANP) {
     unsigned rank = own_seq++;
     unsigned seq = own_number(rank) & 0xFFFF;
+    lre_port = -1;
     dup_test_set(parse->sa, seq, BIT_DELIV | BIT_FWD_A | BIT_FWD_B, &unsure);
     for (int egress = 0; egress < 2; egress++) {
       if (!egress_usable(egress)) continue;
@@ -1209,7 +1211,7 @@ static void interlink_in(ingress_t *in) {
     memcpy(out, in->bytes, (size_t)parse->len);
     int len = remove_rct(out, parse->len);
     len = insert_tag(out, len, parse->tag_offset, parse->vlan, path, seq);
-    // The forward bits of both ports are taken as one test for the LRE counters
+    // The store-and-forward copies test their bits in one request
     unsigned asked = (egress_usable(0) ? BIT_FWD_A : 0) | (egress_usable(1) ? BIT_FWD_B : 0);
     if (asked) {
       dup_entry_t *entry = dup_find(parse->sa, seq, 0);
@@ -1236,6 +1238,7 @@ static void interlink_in(ingress_t *in) {
 
   unsigned rank = own_seq++;
   unsigned seq = own_number(rank) & 0xFFFF;
+  lre_port = -1;
   dup_test_set(parse->sa, seq, BIT_DELIV | BIT_FWD_A | BIT_FWD_B, &unsure);
   memcpy(out, in->bytes, (size_t)parse->len);
   int len = insert_tag(out, parse->len, parse->tag_offset, parse->vlan, 0, seq);

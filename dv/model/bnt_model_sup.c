@@ -27,7 +27,7 @@ enum { CNT_SUP_SENT, CNT_SUP_RX, CNT_NODE_ADDED, CNT_NODE_REMOVED, CNT_TABLE_FUL
 #define WAYS 4
 #define SETS 64
 #define ENTRIES (WAYS * SETS)
-#define AGE_MASK 0x1FFFF
+#define AGE_CAP 65536
 
 #define CORE_PS (1.0e6 / 384.0)
 // The tick origin is the core reset as the model sees it, within a few tens of cycles of the
@@ -144,22 +144,22 @@ static long long tick_time(long long n) {
   return -1;
 }
 
-// A new NODE_TICK takes effect at the next tick. With the tick stopped, the model starts the
-// new period at the write.
+// A new NODE_TICK takes effect at once: the next tick comes a new period after the last one,
+// or right after the write when that time has passed.
 static void tick_rate(long long time_ps, unsigned cycles) {
   long long period_ps = (long long)(cycles * CORE_PS);
+  long long count = tick_count(time_ps);
+  long long start_ps = tick_time(count);
+  if (period_ps != 0 && start_ps + period_ps <= time_ps) {
+    start_ps = time_ps + (long long)CORE_PS;
+    count++;
+  }
   segment_t *last = &segments[segment_count - 1];
-  if (last->start_ps > time_ps) {
+  if (last->start_ps >= start_ps) {
+    last->start_ps = start_ps;
+    last->start_count = count;
     last->period_ps = period_ps;
     return;
-  }
-  long long count = tick_count(time_ps);
-  long long start_ps;
-  if (last->period_ps == 0) {
-    start_ps = time_ps;
-  } else {
-    start_ps = tick_time(count + 1);
-    count++;
   }
   if (segment_count == MAX_SEGMENTS) {
     memmove(&segments[0], &segments[1], sizeof(segment_t) * (MAX_SEGMENTS - 1));
@@ -367,7 +367,8 @@ void bnt_model_sup_reg_write(unsigned addr, unsigned value, unsigned mask, long 
     tick_rate(time_ps, tick_cycles);
   } else if (addr == REG_LIFE_CHECK) {
     life_check = ((life_check & ~mask) | data) & 0xFFFF;
-    if (sup_en && next_round < 0 && life_check) next_round = tick_count(time_ps) + 1;
+    if (!life_check) next_round = -1;
+    else if (sup_en && next_round < 0) next_round = tick_count(time_ps) + 1;
   } else if (addr == REG_NODE_FORGET) {
     node_forget = ((node_forget & ~mask) | data) & 0xFFFF;
   } else if (addr == REG_PATH_FORGET) {
@@ -406,9 +407,7 @@ void bnt_model_sup_learn(int port, const uint8_t *bytes, int len, int body, int 
       if (tlv[12] == 30 && tlv[13] == 6) type = redbox == mac ? BNT_NODE_REDBOX : BNT_NODE_VDAN;
       else type = tlv[4] == 23 ? BNT_NODE_DANH : BNT_NODE_DANP;
       replace = 1;
-      // Whether a valid supervision frame about the own MAC counts SUP_RX is left open
-      if (mac == own_mac) slack[CNT_SUP_RX]++;
-      else counters[CNT_SUP_RX]++;
+      if (mac != own_mac) counters[CNT_SUP_RX]++;
     }
   }
   if (mac == own_mac) return;
@@ -561,7 +560,7 @@ static int age_range(const entry_t *entry, int path, long long now_lo, long long
   long long low = now_lo - entry->stamp_hi[path];
   long long high = now_hi - entry->stamp_lo[path];
   for (long long age = low; age <= high; age++)
-    if ((age & AGE_MASK) == value) return 1;
+    if ((age > AGE_CAP ? AGE_CAP : age) == value) return 1;
   return 0;
 }
 
