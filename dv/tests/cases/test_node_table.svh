@@ -316,6 +316,9 @@ class test_sup_send extends tb_test;
       mid_tick(env, LIFE_CHECK - 3);
     end
     env.reg_write(REG_SUP_CTRL, 0);
+
+    // Long enough for the window of every frame of the last round to close
+    env.delay_ns(60_000);
     env.drain(200);
     env.check_counters(0);
   endtask
