@@ -198,7 +198,7 @@ class test_nt_full extends tb_test;
     nt_check_all(env, macs);
     env.check_counters(0);
     env.check_irq_node();
-    env.reg_write(REG_IRQ_STATUS, 32'h000F_C000);
+    env.reg_write(REG_IRQ_STATUS, 32'h0003_C000);
     env.check_irq_node();
 
     // More new nodes of the full set after a counter clear
