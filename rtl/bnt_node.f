@@ -11,6 +11,8 @@ rtl/common/bnt_cdc_fifo.sv
 rtl/common/bnt_ram_sp.sv
 rtl/time/bnt_time_base.sv
 rtl/time/bnt_pulse_gen.sv
+rtl/regs/bnt_regs_pkg.sv
+rtl/regs/bnt_regs_status.sv
 rtl/regs/bnt_stats.sv
 rtl/regs/bnt_regs.sv
 rtl/rx/bnt_rx_gmii.sv

@@ -54,7 +54,7 @@ class test_regs extends tb_test;
     add('h0F4, 32'd1000, 32'h0000_FFFF);  // FU_TIMEOUT
     add('h0F8, 32'd1000000, 32'h00FF_FFFF);  // PDELAY_INTERVAL
     add('h0FC, 32'd10000, 32'h00FF_FFFF);  // PDELAY_TIMEOUT
-    add('h104, 32'h0000_0000, 32'h0000_3FFF);  // IRQ_ENABLE
+    add('h104, 32'h0000_0000, 32'h00FF_FFFF);  // IRQ_ENABLE
     add('h108, 32'd3, 32'h0000_000F);  // PDELAY_FILTER
     add('h120, 32'h0000_0300, 32'h0000_0F17);  // BMCA_CTRL
     add('h124, 32'hFEF8_8080, 32'hFFFF_FFFF);  // DATASET_0
@@ -68,6 +68,14 @@ class test_regs extends tb_test;
     add('h14C, 32'd20000, 32'hFFFF_FFFF);  // STEP_THRESHOLD
     add('h150, 32'd100, 32'h00FF_FFFF);  // COMBINE_WINDOW
     add('h154, 32'd1000000, 32'h00FF_FFFF);  // HOLDOVER_TIME
+    add('h190, 32'h0000_0000, 32'h0000_0001);  // SUP_CTRL
+    add('h194, 32'd384000, 32'h00FF_FFFF);  // NODE_TICK
+    add('h198, 32'd2000, 32'h0000_FFFF);  // LIFE_CHECK
+    add('h19C, 32'd60000, 32'h0000_FFFF);  // NODE_FORGET
+    add('h1A0, 32'd6000, 32'h0000_FFFF);  // PATH_FORGET
+    add('h1A8, 32'h0000_0000, 32'h0000_00FF);  // NT_INDEX
+    add('h1AC, 32'h0000_0000, 32'hFFFF_FFFF);  // NT_KEY_LO
+    add('h1B0, 32'h0000_0000, 32'h0000_FFFF);  // NT_KEY_HI
   endfunction
 
   // Read-only registers that hold 0 while the PTP ports are disabled, and unmapped addresses
@@ -84,6 +92,19 @@ class test_regs extends tb_test;
       'h178,  // A_OFFSET
       'h17C,  // B_OFFSET
       'h180,  // C_OFFSET
+      'h1B4,  // NT_STATUS
+      'h1B8,  // NT_MAC_LO
+      'h1BC,  // NT_MAC_HI
+      'h1C0,  // NT_COUNT_A
+      'h1C4,  // NT_COUNT_B
+      'h1C8,  // NT_AGE_A
+      'h1CC,  // NT_AGE_B
+      'h1D0,  // NODE_COUNT
+      'h1D4,  // PROXY_COUNT
+      'h340,  // LRE counters
+      'h38C,
+      'h3A0,  // node counters
+      'h3B8,
       'h00C,
       'h02C,
       'h05C,
@@ -102,6 +123,12 @@ class test_regs extends tb_test;
       'h30C,
       'h338,
       'h33C,
+      'h350,
+      'h39C,
+      'h3BC,
+      'h3C0,
+      'h3FC,
+      'h1D8,
       'hFFC
   };
 
@@ -130,14 +157,17 @@ class test_regs extends tb_test;
     end
   endtask
 
-  // MODE and PORT_CTRL get legal values only: a mode of 0 to 3 and disabled ports with defined
-  // speeds, because a written value takes effect at once.
+  // MODE, PORT_CTRL and NODE_TICK get legal values only: a mode of 0 to 3, disabled ports with
+  // defined speeds and a tick of at least 1,024 cycles, because a written value takes effect at
+  // once. SUP_CTRL ends with supervision off.
   function automatic bit [31:0] pattern(int addr, int pass);
     bit [31:0] value = tb_rand::next();
     if (pass == 1) value = ~value;
     case (addr)
       'h010:   return pass == 0 ? 32'hFFFF_FE53 : 32'h0000_0122;
       'h020:   return pass == 0 ? 32'hFFFF_FF64 : 32'h0000_0098;
+      'h190:   return pass == 0 ? 32'hFFFF_FFFF : 32'h0000_0000;
+      'h194:   return pass == 0 ? 32'hFFFF_F5A5 : 32'h0000_0A5A;
       default: return value;
     endcase
   endfunction
