@@ -30,6 +30,7 @@ test-%: force
 	  tb_dup) dut=bnt_dup; files="-f $(MACROS_F) -f rtl/dup.f -f dv/dup/tb.f" ;; \
 	  tb_tc)  dut=bnt_tc; files="-f $(MACROS_F) -f dv/tc/tb.f" ;; \
 	  tb_tx_path) dut=bnt_tx_path; files="-f $(MACROS_F) -f dv/tx/tb.f" ;; \
+	  tb_regs) dut=bnt_regs; files="-f $(MACROS_F) -f dv/regs/tb.f" ;; \
 	  *)      dut=bnt_node; files="-f $(MACROS_F) -f $(NODE_F) -f dv/tb/tb.f dv/model/bnt_model.c -Isw -Idv/model" ;; \
 	esac; \
 	state=; case " $$* " in *" +RANDOM_STATE "*) \
