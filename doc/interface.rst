@@ -462,7 +462,8 @@ The slave handles one write and one read at a time, independently.
   visible from the next cycle. ``awready`` and ``wready`` stay low for a
   channel that has fired until B fires.
 - A read samples its register at the start of the cycle in which AR fires
-  (the read cycle). ``arready`` stays low until R fires.
+  (the read cycle). ``rvalid`` rises three cycles after the read cycle, and
+  ``arready`` stays low until R fires.
 
 Access types: RW read and write, RO read only, W1C write 1 to clear, WS
 write 1 for a one-cycle action (reads 0).
@@ -827,8 +828,7 @@ Register map
      - PTP_STATUS
      - RO
      - 0
-     - [2:0] A_STATE, [6:4] B_STATE, [10:8] C_STATE (0 DISABLED, 1 LISTENING,
-       2 MASTER, 3 PASSIVE, 4 SLAVE, 5 PASSIVE_SLAVE), [16] GM_VALID,
+     - [2:0] A_STATE, [6:4] B_STATE, [10:8] C_STATE, [16] GM_VALID,
        [17] LOCK, [18] HOLDOVER
    * - 0x164
      - GM_ID_LO
@@ -928,18 +928,19 @@ Register map
    * - 0x1B4
      - NT_STATUS
      - RO
-     - 0
-     - [0] BUSY, [1] FOUND, [15:8] INDEX, [17:16] NODE_TYPE, [18] A_ALIVE, [19] B_ALIVE, [20] A_SEEN, [21] B_SEEN
+     - 0x1
+     - [0] BUSY, [1] FOUND, [15:8] INDEX, [17:16] NODE_TYPE, [18] A_ALIVE,
+       [19] B_ALIVE, [20] A_SEEN, [21] B_SEEN
    * - 0x1B8
      - NT_MAC_LO
      - RO
      - 0
-     - MAC octets 2 to 5 of the result
+     - MAC octets 2 to 5 of the result, octet 2 in [31:24]
    * - 0x1BC
      - NT_MAC_HI
      - RO
      - 0
-     - [15:0] MAC octets 0 and 1 of the result
+     - [15:0] MAC octets 0 and 1 of the result, octet 0 in [15:8]
    * - 0x1C0
      - NT_COUNT_A
      - RO
@@ -1012,12 +1013,21 @@ Field values
        written)
    * - DEFAULT_PCP
      - priority 0 (lowest) to 7 (highest)
+   * - A_STATE, B_STATE, C_STATE
+     - 0 DISABLED, 1 LISTENING, 2 MASTER, 3 PASSIVE, 4 SLAVE, 5 PASSIVE_SLAVE
+   * - NODE_TYPE
+     - 0 DANH, 1 DANP, 2 VDAN, 3 REDBOX
 
 A MAC address 00-11-22-33-44-55 is written as MAC_HI = 0x00000011 and
-MAC_LO = 0x22334455. MCAST entries use the same layout.
+MAC_LO = 0x22334455. MCAST, NT_KEY and NT_MAC use the same layout.
 
 Register notes
 --------------
+
+CTRL
+  CLEAR_COUNTERS zeroes every counter of the map: the port, global, PTP, LRE
+  and node counters. A read from the cycle after the commit returns 0 plus
+  the events counted since.
 
 MODE
   Every write starts a mode transition, whatever its value and strobes,
@@ -1061,14 +1071,21 @@ SUP_CTRL, NODE_TICK, LIFE_CHECK, NODE_FORGET, PATH_FORGET
 
 NT_CTRL, NT_INDEX, NT_KEY, NT_STATUS and the result registers
   READ_INDEX reads the node table entry at NT_INDEX, and READ_MAC looks up
-  the MAC in NT_KEY. BUSY is high from the commit cycle of the NT_CTRL write
-  until the result is in place, at most 32 cycles, and a command written
-  while BUSY is high is ignored. BUSY is also high while the table clears
-  itself after a core reset. With FOUND set, INDEX, NODE_TYPE, the ALIVE
-  and SEEN bits, NT_MAC, NT_COUNT and NT_AGE show the entry. With FOUND
-  clear they read 0, except that after READ_MAC INDEX shows way 0 of the
-  key's set. NT_COUNT and NT_AGE of a path that is not seen read 0.
-  NODE_TYPE is 0 DANH, 1 DANP, 2 VDAN, 3 REDBOX.
+  the MAC in NT_KEY. A command uses the NT_INDEX or NT_KEY value of its
+  commit cycle. A write with both bits set runs READ_INDEX only, and a write
+  with ``wstrb[0]`` low or with neither bit set starts nothing.
+
+  BUSY is set in the commit cycle of the NT_CTRL write, so it reads 1 from
+  the next cycle until the result registers hold the result, at most 32
+  cycles after the commit. A command that commits while BUSY reads 1 is
+  ignored. BUSY is also 1 after a core reset until the table has cleared
+  itself, which is why NT_STATUS resets to 0x1.
+
+  With FOUND set, INDEX, NODE_TYPE, the ALIVE and SEEN bits, NT_MAC,
+  NT_COUNT and NT_AGE show the entry. With FOUND clear they read 0, except
+  that after READ_MAC INDEX shows way 0 of the key's set. NT_COUNT and
+  NT_AGE of a path that is not seen read 0. The result registers change only
+  when a command ends, in the cycle BUSY falls.
 
 PTP_CTRL
   A port whose TWO_STEP bit is set sends every Sync as a two-step Sync,
@@ -1303,10 +1320,15 @@ Counters
      - A_PATH_LOST, B_PATH_LOST
      - paths lost while the other path of the node was alive
 
-Counters are 32 bits and wrap. What each one counts is given in the
-Bitternut-HSR specification, section Errors and counters. A received frame
-counts in exactly one of RX_GOOD and the six ordered error counters, and
-the other receive counters count in addition.
+Counters are 32 bits, reset to 0 and wrap. What each one counts is given in
+the Bitternut-HSR specification, sections Errors and counters and Redundancy
+statistics. A received frame counts in exactly one of RX_GOOD and the six
+ordered error counters, and the other receive counters count in addition.
+
+The counters take the addresses 0x200 to 0x3FC. The words there that hold no
+counter (0x33C, 0x350 to 0x35C, 0x370 to 0x37C, 0x390 to 0x39C and 0x3BC to
+0x3FC) read 0. Every counter, the LRE and node counters included, follows
+the clear and race rules of `Requests that meet`_.
 
 Requests that meet
 ==================
@@ -1319,12 +1341,20 @@ Requests that meet
      - Outcome
    * - counter read in the cycle the counter increments
      - the read returns the value before the event
+   * - counter read in the cycle after the counter increments
+     - the read returns the value after the event
    * - CLEAR_COUNTERS in the cycle of an event
      - the event counts after the clear, so the counter reads 1
+   * - CLEAR_COUNTERS in the cycle after an event
+     - the event is cleared, so the counter reads 0
    * - counter read in the cycle CLEAR_COUNTERS commits
      - the read returns the value before the clear
    * - W1C of an IRQ_STATUS bit in the cycle its event occurs
      - the bit stays set
+   * - W1C of an IRQ_STATUS bit in the cycle after its event
+     - the bit is cleared
+   * - IRQ_STATUS read in the cycle an event of one of its bits occurs
+     - the read returns the bit set
    * - NT_CTRL command while NT_STATUS.BUSY is high
      - the command is ignored
    * - node table command and a frame updating the same entry
@@ -1332,6 +1362,10 @@ Requests that meet
        and never a mix
    * - read of a node table result register while BUSY is high
      - the read returns the previous result
+   * - NT_CTRL write and NT_STATUS read in one cycle
+     - the read returns the status before the write
+   * - NT_INDEX or NT_KEY write while BUSY is high
+     - the running command keeps the values of its own commit cycle
    * - SUP_EN cleared during a supervision round
      - requests already taken by the generator are sent, and the round
        ends after the request in progress
