@@ -346,8 +346,27 @@ module tb_regs;
                   "bit %0d set the cycle after its W1C", bit_index));
       write(A_IRQ_STATUS, 32'hFFFF_FFFF);
     end
+    // a read in the event cycle already shows the bit
+    for (int offset = 0; offset < 2; offset++) begin
+      fork
+        begin
+          step(2);
+          read_issue(A_IRQ_STATUS);
+          read_finish(value);
+        end
+        begin
+          step(2 + offset);
+          irq_ev[IRQ_NODE_ADDED] = 1'b1;
+          step();
+          irq_ev[IRQ_NODE_ADDED] = 1'b0;
+        end
+      join
+      step(3);
+      check(value[IRQ_NODE_ADDED] == !offset, $sformatf(
+            "IRQ_STATUS read %0d cycles before the event reads %h", offset, value));
+      write(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    end
     write(A_IRQ_ENABLE, 32'h0);
-    value = 0;
   endtask
 
   task automatic test_supervision_registers();
