@@ -198,15 +198,21 @@ module bnt_regs
   logic             mode_done_r;
   logic [IRQ_W-1:0] irq_status_r;
   logic [IRQ_W-1:0] irq_clear;
-  logic [IRQ_W-1:0] irq_ev_r;  // events of the commit cycle of a write in progress
+  logic [IRQ_W-1:0] irq_status_nxt;
+  logic [IRQ_W-1:0] irq_enable_nxt;
   logic             irq_r;
 
-  // The W1C acts one cycle after its commit. An event of the commit cycle already
-  // shows in the status by then, and it must survive the write, so it is masked
-  // from the clear.
   assign irq_clear = (write_do && write_word == word(
       ADDR_IRQ_STATUS
-  )) ? w_data_r[IRQ_W-1:0] & byte_mask[IRQ_W-1:0] & ~irq_ev_r : '0;
+  )) ? w_data_r[IRQ_W-1:0] & byte_mask[IRQ_W-1:0] : '0;
+
+  // o_irq is taken from the next status and enable, so it shows in the cycle after
+  // a read would first see them.
+  assign irq_status_nxt = (irq_status_r & ~irq_clear) | i_irq_ev;
+  assign irq_enable_nxt = (write_do && write_word == word(
+      ADDR_IRQ_ENABLE
+  )) ? (rw_r[RW_IRQ_ENABLE][IRQ_W-1:0] & ~byte_mask[IRQ_W-1:0]) | (w_data_r[IRQ_W-1:0] & byte_mask[IRQ_W-1:0]) :
+      rw_r[RW_IRQ_ENABLE][IRQ_W-1:0];
 
   // A MODE write starts a new transition, so it clears DONE even when the previous
   // transition ends in the same cycle.
@@ -214,7 +220,6 @@ module bnt_regs
     if (!i_rst_n) begin
       mode_done_r  <= 1'b0;
       irq_status_r <= '0;
-      irq_ev_r     <= '0;
       irq_r        <= 1'b0;
     end else begin
       if (write_do && write_word == word(ADDR_MODE)) begin
@@ -223,8 +228,7 @@ module bnt_regs
         mode_done_r <= 1'b1;
       end
       irq_status_r <= (irq_status_r & ~irq_clear) | i_irq_ev;
-      irq_ev_r     <= i_irq_ev;
-      irq_r        <= |(irq_status_r & rw_r[RW_IRQ_ENABLE][IRQ_W-1:0]);
+      irq_r        <= |(irq_status_nxt & irq_enable_nxt);
     end
   end
 
