@@ -301,7 +301,9 @@ module tb_regs;
     end
   endtask
 
-  // W1C of IRQ_STATUS commits in cycle 0, the event is in cycle offset.
+  // W1C of IRQ_STATUS commits in cycle 0, the event strobe is in cycle offset. A strobe
+  // shows to a read in its own cycle, so the event it stands for is that of the cycle
+  // before.
   task automatic race_w1c(input int bit_index, input int offset);
     fork
       begin
@@ -336,17 +338,17 @@ module tb_regs;
     step(2);
     check(irq == 1'b0, "o_irq after W1C");
     for (int bit_index = 14; bit_index < IRQ_W; bit_index += 3) begin
-      race_w1c(bit_index, -1);
-      expect_read(A_IRQ_STATUS, 32'h0, $sformatf("bit %0d set the cycle before its W1C", bit_index));
       race_w1c(bit_index, 0);
+      expect_read(A_IRQ_STATUS, 32'h0, $sformatf("bit %0d set the cycle before its W1C", bit_index));
+      race_w1c(bit_index, 1);
       expect_read(A_IRQ_STATUS, 32'(1) << bit_index, $sformatf(
                   "bit %0d set in the commit cycle of its W1C", bit_index));
-      race_w1c(bit_index, 1);
+      race_w1c(bit_index, 2);
       expect_read(A_IRQ_STATUS, 32'(1) << bit_index, $sformatf(
                   "bit %0d set the cycle after its W1C", bit_index));
       write(A_IRQ_STATUS, 32'hFFFF_FFFF);
     end
-    // a read in the event cycle already shows the bit
+    // a read in the strobe cycle already shows the bit
     for (int offset = 0; offset < 2; offset++) begin
       fork
         begin
@@ -366,6 +368,42 @@ module tb_regs;
             "IRQ_STATUS read %0d cycles before the event reads %h", offset, value));
       write(A_IRQ_STATUS, 32'hFFFF_FFFF);
     end
+    // o_irq shows in the cycle after a read would first see the status and enable
+    irq_ev[IRQ_LINK_A] = 1'b1;
+    step();
+    irq_ev[IRQ_LINK_A] = 1'b0;
+    write(A_IRQ_ENABLE, 32'h0);
+    check(irq == 1'b0, "o_irq with IRQ_ENABLE 0");
+    for (int w1c = 0; w1c < 2; w1c++) begin
+      fork
+        begin
+          step(2);
+          if (w1c) write(A_IRQ_STATUS, 32'(1) << IRQ_LINK_A);
+          else write(A_IRQ_ENABLE, 32'(1) << IRQ_LINK_A);
+        end
+        begin
+          step(3);
+          check(irq == w1c, $sformatf("o_irq changed in the cycle after the commit (W1C %0d)", w1c));
+          step();
+          check(irq == !w1c, $sformatf("o_irq unchanged two cycles after the commit (W1C %0d)", w1c));
+        end
+      join
+    end
+    fork
+      begin
+        step(2);
+        irq_ev[IRQ_LINK_A] = 1'b1;
+        step();
+        irq_ev[IRQ_LINK_A] = 1'b0;
+      end
+      begin
+        step(2);
+        check(irq == 1'b0, "o_irq in the event cycle");
+        step();
+        check(irq == 1'b1, "o_irq not set in the cycle after the event");
+      end
+    join
+    write(A_IRQ_STATUS, 32'hFFFF_FFFF);
     write(A_IRQ_ENABLE, 32'h0);
   endtask
 
