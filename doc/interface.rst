@@ -523,7 +523,7 @@ Register map
    * - 0x024
      - PORT_STATUS
      - RO
-     - 0
+     - 0x10
      - [0] A_LINK, [1] B_LINK, [4] REBOOT_HOLD
    * - 0x028
      - FILTER_CTRL
@@ -1039,8 +1039,11 @@ PORT_CTRL
   A_SPEED and B_SPEED are changed only while the port is disabled.
 
 PORT_STATUS
-  A_LINK and B_LINK are the synchronized ``i_x_link_up``. REBOOT_HOLD is
-  high during the reboot hold.
+  A_LINK and B_LINK are ``i_a_link_up`` and ``i_b_link_up`` through a
+  two-flop synchronizer. A pin edge that the core clock first samples at the
+  end of cycle t shows to reads from cycle t + 1 on. The links read 0 right
+  after a core reset and then follow the pins. REBOOT_HOLD is 1 during the
+  reboot hold, so for REBOOT_CYCLES cycles after a core reset.
 
 TB_CTRL
   SNAPSHOT copies the time of day and the residence counter of the write
@@ -1049,7 +1052,11 @@ TB_CTRL
 
 IRQ_STATUS
   MODE_DONE is set at the end of a mode transition. LINK_A and LINK_B are
-  set on either edge of the synchronized link. ADM_DROP, UNDERRUN and
+  set on either edge of the synchronized link, one cycle after PORT_STATUS
+  shows the edge: a pin edge first sampled at the end of cycle t sets the
+  bit for reads from cycle t + 2 on. A ring link that is up when a core
+  reset ends sets its bit once, when the synchronized link rises after the
+  reset. ADM_DROP, UNDERRUN and
   TS_MISMATCH are set by any RX_ADM_DROP, TX_UNDERRUN and RX_TS_MISMATCH
   event of any port. RX_ERROR is set by any RX_TRUNC, RX_OVERSIZE,
   RX_RUNT, RX_ALIGN_ERR, RX_ERR or RX_FCS_ERR event of any port.
@@ -1064,6 +1071,11 @@ IRQ_STATUS
   and RX_LSDU_ERR event of any port, MODE_DROP with every MODE_DROP count
   and SERVO_STEP with every SERVO_STEP count.
 
+  ``o_irq`` in cycle n + 1 is the OR over IRQ_STATUS AND IRQ_ENABLE as a
+  read in cycle n returns them. So a write of either register that commits
+  in cycle C changes ``o_irq`` in cycle C + 2, and an event shows at
+  ``o_irq`` one cycle after a read first shows its bit.
+
 SUP_CTRL, NODE_TICK, LIFE_CHECK, NODE_FORGET, PATH_FORGET
   These run the supervision rounds and the node table aging described in
   the Bitternut-HSR specification, section Supervision, which also says when
@@ -1075,16 +1087,18 @@ NT_CTRL, NT_INDEX, NT_KEY, NT_STATUS and the result registers
   commit cycle. A write with both bits set runs READ_INDEX only, and a write
   with ``wstrb[0]`` low or with neither bit set starts nothing.
 
-  BUSY is set in the commit cycle of the NT_CTRL write, so it reads 1 from
-  the next cycle until the result registers hold the result, at most 32
-  cycles after the commit. A command that commits while BUSY reads 1 is
-  ignored. BUSY is also 1 after a core reset until the table has cleared
-  itself, which is why NT_STATUS resets to 0x1.
+  Like the effect of any write, BUSY reads 1 from the cycle after the
+  commit of the NT_CTRL write, and it stays 1 until the result registers
+  hold the result, at most 32 cycles after the commit. A command that
+  commits in a cycle in which BUSY reads 1 is ignored. BUSY is also 1 for
+  the first 64 cycles after a core reset, while the node table clears its
+  64 sets, which is why NT_STATUS resets to 0x1.
 
   With FOUND set, INDEX, NODE_TYPE, the ALIVE and SEEN bits, NT_MAC,
   NT_COUNT and NT_AGE show the entry. With FOUND clear they read 0, except
   that after READ_MAC INDEX shows way 0 of the key's set. NT_COUNT and
-  NT_AGE of a path that is not seen read 0. The result registers change only
+  NT_AGE of a path that is not seen read 0. The result registers (the
+  NT_STATUS fields other than BUSY, NT_MAC, NT_COUNT and NT_AGE) change only
   when a command ends, in the cycle BUSY falls.
 
 PTP_CTRL
@@ -1354,7 +1368,7 @@ Requests that meet
    * - W1C of an IRQ_STATUS bit in the cycle after its event
      - the bit is cleared
    * - IRQ_STATUS read in the cycle an event of one of its bits occurs
-     - the read returns the bit set
+     - the read returns the bit as it was before the event
    * - NT_CTRL command while NT_STATUS.BUSY is high
      - the command is ignored
    * - node table command and a frame updating the same entry
