@@ -738,8 +738,9 @@ module tb_bqm;
             cut_done[other] = 1'b1;
           end
         end
+        // the reservation ends with the eof word, not after the pacing that follows it
         if (f.admitted) begin
-          open_words[w] = i + 1;
+          open_words[w] = (i == nwords - 1) ? -1 : i + 1;
         end
 
         // pacing: ring ports near 1 Gb/s, interlink and generator in bursts
