@@ -697,10 +697,32 @@ Admission and limits
   transit or local.
 - PORT_CELL_LIMIT (192 after reset) limits the cells held by the
   store-and-forward copies queued to one egress port. A cell shared by
-  copies to two ports counts for each.
+  copies to two ports counts for each. A copy is charged its length rounded
+  up to whole cells from its reservation until it has been read.
 - A copy refused by a limit is not made and counts TX_TAIL_DROP of its
   egress port. A limit lowered below the present occupancy drops nothing
   already queued and refuses new copies until the occupancy falls below it.
+
+The last 16 cells of PORT_CELL_LIMIT (one maximum frame,
+``PRIO7_RESERVE_CELLS``) are a reserve for priority 7, that is PTP
+messages, generated Follow_Ups, Pdelay and supervision frames. A
+store-and-forward copy of priority 0 to 6 is refused when the cells of its
+port would exceed PORT_CELL_LIMIT minus the reserve, while a copy of
+priority 7 may fill the port up to PORT_CELL_LIMIT. Without the reserve,
+best-effort copies could fill a port and have a Follow_Up tail dropped,
+which leaves its two-step Sync of no use downstream.
+
+- Cells held by priority 7 count against the lower priorities as well.
+  Priorities 0 to 6 together never hold more than PORT_CELL_LIMIT minus 16
+  cells, so priority 7 always finds room for 16 cells less those it holds
+  itself.
+- A PORT_CELL_LIMIT of 16 or less leaves priorities 0 to 6 no room, and
+  every store-and-forward copy of theirs is refused. Priority 7 keeps the
+  whole limit.
+- A cut-through copy holds no cells, so the reserve never refuses it.
+- QUEUE_FRAME_LIMIT applies to every queue alike and has no reserve.
+- The limit of priorities 0 to 6 is registered, so a write of
+  PORT_CELL_LIMIT reaches it one core cycle after it reaches priority 7.
 
 Cut-through reads and stall timeout
 -----------------------------------

@@ -2,6 +2,7 @@ module tb_bqm;
 
   import bnt_pkg::*;
   import bnt_cfg_pkg::*;
+  import bnt_bqm_pkg::PRIO7_RESERVE_CELLS;
 
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int DRAIN_CYCLES = 200_000;
@@ -165,6 +166,7 @@ module tb_bqm;
   bit sof_seen[NUM_EGRESS];
   longint flush_time[NUM_EGRESS];  // last cycle with the flush high
   longint flush_rise[NUM_EGRESS];
+  int last_cell_limit;  // PORT_CELL_LIMIT at the previous edge
 
   // tallies
   int refusals[NUM_EGRESS];
@@ -275,7 +277,13 @@ module tb_bqm;
       if (rsv_valid) begin
         copy_c c;
         c = rsv_issued[0];
+        // Priorities 0 to 6 see a limit change one cycle late, through the lowered limit.
         c.cell_limit = int'(cfg.port_cell_limit);
+        if ((c.prio != NUM_PRIO - 1) && (last_cell_limit - PRIO7_RESERVE_CELLS < c.cell_limit))
+            begin
+          c.cell_limit = (last_cell_limit > PRIO7_RESERVE_CELLS) ?
+              last_cell_limit - PRIO7_RESERVE_CELLS : 0;
+        end
         c.queue_limit = int'(cfg.queue_frame_limit);
         c.queue_count = model_q[c.port][c.queue].size();
         foreach (open_rsv[i]) begin
@@ -315,6 +323,8 @@ module tb_bqm;
           adm_drops[w]++;
         end
       end
+
+      last_cell_limit = int'(cfg.port_cell_limit);
 
       // every admitted frame is reported free exactly once
       if (frame_free) begin
@@ -1008,6 +1018,142 @@ module tb_bqm;
   endtask
 
   // ---------------------------------------------------------------------------
+  // PRIORITY-7 RESERVE
+  // ---------------------------------------------------------------------------
+  function automatic frame_c fixed_frame(int w, int len);
+    frame_c f;
+    f = new();
+    f.id = frame_ids++;
+    f.in_port = w;
+    f.len = len;
+    f.data = new[len];
+    foreach (f.data[i]) begin
+      f.data[i] = 8'($urandom);
+    end
+    f.status = '0;
+    return f;
+  endfunction
+
+  task automatic write_frame(int w, frame_c f);
+    int nwords;
+    nwords = (f.len + 7) / 8;
+    @(posedge clk);
+    for (int i = 0; i < nwords; i++) begin
+      drv_word[w]  <= frame_word(f, i, nwords);
+      drv_valid[w] <= 1'b1;
+      do begin
+        @(negedge clk);
+      end while (!wr_ready[w]);
+      if (i == 0) begin
+        f.admitted = wr_admit[w];
+        f.handle   = wr_handle[w];
+      end
+      @(posedge clk);
+    end
+    drv_valid[w] <= 1'b0;
+  endtask
+
+  // One store-and-forward copy at a given priority, answered before the next is asked.
+  // A frame has at most one copy per port, so each copy takes a frame of its own.
+  task automatic ask_copy(ref frame_c frames[$], input int port, int prio, output bit ok);
+    frame_c f;
+    copy_c  c;
+    int     guard;
+    f = frames.pop_front();
+    c = make_copy(f, port, 1'b0, 1'b0);
+    c.prio  = prio;
+    c.queue = 2 * prio;
+    post_rsv(c);
+    guard = 0;
+    while (!c.answered && (guard < 100)) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (!c.answered) begin
+      fail("reserve: reservation not answered");
+    end
+    ok = c.ok;
+    repeat (8) @(posedge clk);
+  endtask
+
+  // Nothing is read, so the port counts stay exact: 8 cells per copy of a 1,000-byte frame.
+  task automatic reserve_check();
+    localparam int COPY_CELLS = 8;
+    localparam int FRAMES = 5;
+    frame_c frames[$];
+    frame_c copies_a[$];
+    frame_c copies_b[$];
+    bit     ok;
+    $display("[%0d] phase priority-7 reserve", cycle);
+    cancel_pct   = 0;
+    commit_delay = 0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ready_pct[p] = 0;
+    end
+    // The limit changes at a falling edge and holds for two rising edges before any
+    // request, so every flop and the assertions see the same value.
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    cfg.port_cell_limit = QLIM_W'(PRIO7_RESERVE_CELLS + COPY_CELLS);
+    stop  = 1'b0;
+    abort = 1'b0;
+    fork
+      fwd_proc();
+    join_none
+    for (int n = 0; n < FRAMES; n++) begin
+      frames.push_back(fixed_frame(int'(PORT_C), COPY_CELLS * CELL_BYTES - 24));
+      write_frame(int'(PORT_C), frames[n]);
+      if (!frames[n].admitted) begin
+        fail("reserve: frame not admitted to an empty buffer");
+      end
+    end
+    copies_a = frames;
+    copies_b = frames;
+
+    // below the reserve
+    ask_copy(copies_a, int'(PORT_A), 0, ok);
+    if (!ok) begin
+      fail("reserve: priority-0 copy refused below the reserve");
+    end
+
+    // the reserve: priority 6 refused, priority 7 of the same size taken up to the limit
+    ask_copy(copies_a, int'(PORT_A), 6, ok);
+    if (ok) begin
+      fail("reserve: priority-6 copy taken into the reserve");
+    end
+    ask_copy(copies_a, int'(PORT_A), 7, ok);
+    if (!ok) begin
+      fail("reserve: priority-7 copy refused where priority 6 was refused");
+    end
+    ask_copy(copies_a, int'(PORT_A), 7, ok);
+    if (!ok) begin
+      fail("reserve: priority-7 copy refused within PORT_CELL_LIMIT");
+    end
+    ask_copy(copies_a, int'(PORT_A), 7, ok);
+    if (ok) begin
+      fail("reserve: priority-7 copy taken over PORT_CELL_LIMIT");
+    end
+
+    // a limit below the reserve leaves priorities 0 to 6 no room on an empty port
+    @(negedge clk);
+    cfg.port_cell_limit = QLIM_W'(PRIO7_RESERVE_CELLS - 4);
+    repeat (3) @(posedge clk);
+    ask_copy(copies_b, int'(PORT_B), 6, ok);
+    if (ok) begin
+      fail("reserve: priority-6 copy taken with the limit below the reserve");
+    end
+    ask_copy(copies_b, int'(PORT_B), 7, ok);
+    if (!ok) begin
+      fail("reserve: priority-7 copy refused on an empty port");
+    end
+
+    foreach (frames[n]) begin
+      post_release(frames[n]);
+    end
+    drain("priority-7 reserve");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   initial begin
@@ -1053,6 +1199,9 @@ module tb_bqm;
     cfg.port_cell_limit   = QLIM_W'(24);
     repeat (12_000) @(posedge clk);
     drain("small limits");
+    set_defaults();
+
+    reserve_check();
     set_defaults();
 
     // full buffer: nothing leaves until the admission drops start

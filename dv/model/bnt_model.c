@@ -723,11 +723,15 @@ static int port_may_refuse(int port, int len, int queue) {
   const expect_list_t *list = &expects[port];
   unsigned cells = (unsigned)(len + 10 + CELL_BYTES - 1) / CELL_BYTES;
   unsigned frames = 0;
+  // Priorities 0 to 6 stop 16 cells short of the limit, priority 7 may use all of it.
+  const unsigned reserve = 16;
+  unsigned cell_limit = regs.cell_limit;
+  if ((queue & 7) != 7) cell_limit = cell_limit > reserve ? cell_limit - reserve : 0;
   for (int i = 0; i < list->count; i++) {
     cells += (unsigned)(list->items[i].len + 10 + CELL_BYTES - 1) / CELL_BYTES;
     if ((list->items[i].queue & 63) == queue) frames++;
   }
-  return cells > regs.cell_limit || frames >= regs.queue_limit;
+  return cells > cell_limit || frames >= regs.queue_limit;
 }
 
 static void expect_push(int port, const uint8_t *bytes, int len, int bad, int in_port, int cls,

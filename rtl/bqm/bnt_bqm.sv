@@ -98,10 +98,15 @@ module bnt_bqm
   logic [NUM_EGRESS-1:0][QLIM_W-1:0] pframes;
   logic [NUM_EGRESS-1:0][NUM_QUEUES-1:0] queue_room;
   logic [NUM_EGRESS-1:0][LIMIT_W-1:0] cell_room;
+  logic [QLIM_W-1:0] low_limit_r;  // cell limit of priorities 0 to 6
+  logic [LIMIT_W-1:0] low_limit;
+  logic [NUM_EGRESS-1:0][LIMIT_W-1:0] low_room;
 
   logic [QUEUE_W-1:0] rsv_queue;
   logic [NCELL_W-1:0] rsv_cells;
+  logic rsv_top;  // priority 7, may use the reserve
   logic rsv_room;
+  logic rsv_low_room;  // room below the reserve
   logic rsv_full;
   logic rsv_accept;
   rsv_entry_t open_entry;
@@ -213,14 +218,18 @@ module bnt_bqm
     rsv_queue = {i_rsv_req.prio, i_rsv_req.transit};
     rsv_cells = i_rsv_req.desc.cut ? '0 : cells_of_len(i_rsv_req.desc.len);
     rsv_full  = (rsv_wptr_r - rsv_rptr_r) == (RSV_PTR_W + 1)'(RSV_DEPTH);
+    rsv_top   = i_rsv_req.prio == PRIO_W'(NUM_PRIO - 1);
     rsv_room  = 1'b0;
+    rsv_low_room = 1'b0;
     for (int p = 0; p < NUM_EGRESS; p++) begin
       if (i_rsv_req.port == port_e'(p)) begin
         rsv_room = !i_egress_flush[p] && queue_room[p][rsv_queue]
             && !cell_room[p][QLIM_W] && (QLIM_W'(rsv_cells) <= cell_room[p][QLIM_W-1:0]);
+        rsv_low_room = !low_room[p][QLIM_W] && (QLIM_W'(rsv_cells) <= low_room[p][QLIM_W-1:0]);
       end
     end
-    rsv_accept  = i_rsv_valid && rsv_room && !rsv_full;
+    rsv_accept  = i_rsv_valid && rsv_room && (rsv_top || i_rsv_req.desc.cut || rsv_low_room)
+        && !rsv_full;
 
     open_entry  = rsv_mem_r[rsv_cptr_r[RSV_PTR_W-1:0]];
     open_queue  = {open_entry.req.prio, open_entry.req.transit};
@@ -304,6 +313,19 @@ module bnt_bqm
     end
   end
 
+  // Priorities 0 to 6 stop short of the limit by the reserve. The lowered limit is
+  // registered so that the room check has no more adders than the full one. A limit at
+  // or below the reserve leaves them no room at all.
+  assign low_limit = {1'b0, i_cfg.port_cell_limit} - LIMIT_W'(PRIO7_RESERVE_CELLS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      low_limit_r <= '0;
+    end else begin
+      low_limit_r <= low_limit[QLIM_W] ? '0 : low_limit[QLIM_W-1:0];
+    end
+  end
+
   // counts and headroom
   always_comb begin
     for (int p = 0; p < NUM_EGRESS; p++) begin
@@ -316,6 +338,7 @@ module bnt_bqm
         queue_room[p][q] = qframes[p][q] < i_cfg.queue_frame_limit;
       end
       cell_room[p] = {1'b0, i_cfg.port_cell_limit} - {1'b0, pcells[p]};
+      low_room[p]  = {1'b0, low_limit_r} - {1'b0, pcells[p]};
     end
   end
 
@@ -433,6 +456,11 @@ module bnt_bqm
     charge_valid_r |-> charge_port_r != PORT_LOCAL)
   else $error("charge for a port that is not an egress");
 
+  a_low_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $stable(i_cfg.port_cell_limit) |-> low_limit_r <= i_cfg.port_cell_limit)
+  else $error("cell limit of priorities 0 to 6 above PORT_CELL_LIMIT");
+
   a_rsv_done_timing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsv_valid |=> o_rsv_done)
   else $error("reservation answer late");
@@ -442,6 +470,12 @@ module bnt_bqm
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cells_ret[p] |-> pcells[p] >= QLIM_W'(cells_ret_count[p]))
     else $error("port %0d cell count underflow", p);
+
+    a_reserve_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsv_accept && (i_rsv_req.port == port_e'(p)) && !rsv_top && !i_rsv_req.desc.cut
+      |-> ({1'b0, pcells[p]} + LIMIT_W'(rsv_cells)) <= {1'b0, low_limit_r})
+    else $error("port %0d took a copy of priority 0 to 6 into the reserve", p);
 
     a_port_frames_floor :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) deq[p] |-> pframes[p] != '0)

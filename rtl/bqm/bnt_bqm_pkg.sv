@@ -54,6 +54,10 @@ package bnt_bqm_pkg;
   localparam int OUT_DEPTH = 4;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
+  // Part of PORT_CELL_LIMIT that store-and-forward copies of priorities 0 to 6 never
+  // take, so that lower priorities alone cannot fill a port against priority 7.
+  localparam int PRIO7_RESERVE_CELLS = FRAME_RSV_CELLS;
+
   typedef enum logic [1:0] {
     ENTRY_RESERVED  = 2'd0,
     ENTRY_COMMITTED = 2'd1,

@@ -117,9 +117,9 @@ class test_tail_drop extends tb_test;
     delivery_case("queue limit", REMOTE_SA + 16'h10, 200);
     env.reg_write(REG_QUEUE_FRAME_LIMIT, 64);
 
-    // PORT CELL LIMIT
+    // PORT CELL LIMIT: 6 cells for these priority-0 copies above the 16-cell reserve
     env.reg_write(REG_CTRL, 1);
-    env.reg_write(REG_PORT_CELL_LIMIT, 6);
+    env.reg_write(REG_PORT_CELL_LIMIT, 22);
     delivery_case("cell limit", REMOTE_SA + 16'h20, 600);
     env.reg_write(REG_PORT_CELL_LIMIT, 192);
 
