@@ -578,6 +578,7 @@ module bnt_node
   logic      [NUM_EGRESS-1:0] tx_frame;
   logic      [NUM_EGRESS-1:0] tx_bad;
   logic      [  NUM_RING-1:0] underrun;
+  logic      [  NUM_RING-1:0] mac_bad;  // TX_BAD of the ring ports
 
   for (genvar port = 0; port < NUM_EGRESS; port++) begin : g_tx_path
     bnt_tx_path #(
@@ -627,6 +628,7 @@ module bnt_node
     .o_skip      (tx_skip[PORT_A]),
     .o_open      (mac_open[PORT_A]),
     .o_underrun  (underrun[RING_A]),
+    .o_bad       (mac_bad[RING_A]),
     .o_active    (tx_active[RING_A]),
     .i_tx_clk    (i_a_tx_clk),
     .i_tx_rst_n  (i_a_tx_rst_n),
@@ -647,6 +649,7 @@ module bnt_node
     .o_skip      (tx_skip[PORT_B]),
     .o_open      (mac_open[PORT_B]),
     .o_underrun  (underrun[RING_B]),
+    .o_bad       (mac_bad[RING_B]),
     .o_active    (tx_active[RING_B]),
     .i_tx_clk    (i_b_tx_clk),
     .i_tx_rst_n  (i_b_tx_rst_n),
@@ -692,6 +695,8 @@ module bnt_node
     end
     stat_ev.port[PORT_A].tx_underrun = underrun[RING_A];
     stat_ev.port[PORT_B].tx_underrun = underrun[RING_B];
+    stat_ev.port[PORT_A].tx_bad      = mac_bad[RING_A];
+    stat_ev.port[PORT_B].tx_bad      = mac_bad[RING_B];
     stat_ev.glb                      = glb_ev;
     stat_ev.tc                       = tc_ev;
     stat_ev.tc.gen_frame             = gen_frame;

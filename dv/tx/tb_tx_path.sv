@@ -286,6 +286,7 @@ module tb_tx_path;
       .o_skip      (skip[RING]),
       .o_open      (open[RING]),
       .o_underrun  (),
+      .o_bad       (),
       .o_active    (active[RING]),
       .i_tx_clk    (tx_clk),
       .i_tx_rst_n  (tx_rst_n),

@@ -18,7 +18,8 @@ module bnt_tx_gmii
     output logic                    o_tx_er,
     output logic                    o_start,       // high in the cycle before tx_en rises
     output logic                    o_skip,        // a frame dropped before its start
-    output logic                    o_underrun
+    output logic                    o_underrun,
+    output logic                    o_bad          // FCS inverted other than by an underrun
 );
 
   localparam int COUNT_W = 4;
@@ -133,6 +134,7 @@ module bnt_tx_gmii
     drop_nxt     = drop_r;
     o_word_ready = 1'b0;
     o_underrun   = 1'b0;
+    o_bad        = 1'b0;
 
     if (slot_state != ST_IDLE) begin
       half_nxt = !gmii && !half_r;
@@ -188,11 +190,13 @@ module bnt_tx_gmii
               count_nxt = '0;
               bad_nxt   = 1'b1;
               drop_nxt  = !word_r.eof;
+              o_bad     = 1'b1;
             end
           end else if (word_r.eof) begin
             state_nxt = ST_FCS;
             count_nxt = '0;
             bad_nxt   = word_r.bad;
+            o_bad     = word_r.bad;
           end else if (i_enable && i_word_valid && !i_word.sof) begin
             o_word_ready = 1'b1;
             word_nxt     = i_word;
@@ -201,15 +205,19 @@ module bnt_tx_gmii
               state_nxt = ST_FCS;
               count_nxt = '0;
               bad_nxt   = i_word.bad;
+              o_bad     = i_word.bad;
             end
           end else begin
             // Underrun, or the frame lost its end. Close it bad at once and drop the
-            // rest of its words when they come.
+            // rest of its words when they come. A copy cut short this way counts as an
+            // underrun only, even when its bad end word arrives later, so that a
+            // cut-through copy ended by the writer stall timeout is counted once.
             state_nxt  = ST_FCS;
             count_nxt  = '0;
             bad_nxt    = 1'b1;
             drop_nxt   = !(i_word_valid && i_word.sof);
             o_underrun = i_enable;
+            o_bad      = !i_enable;
           end
         end
       end
@@ -248,6 +256,7 @@ module bnt_tx_gmii
       drop_nxt     = 1'b0;
       o_word_ready = 1'b0;
       o_underrun   = 1'b0;
+      o_bad        = 1'b0;
     end
   end
 
@@ -309,6 +318,11 @@ module bnt_tx_gmii
     o_word_ready && i_word.sof |-> start || o_skip);
   a_first_word_bytes :
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n) start |-> i_word.nbytes != '0);
+  a_one_end_event :
+  assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n) !(o_bad && o_underrun));
+  a_bad_closes_frame :
+  assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n)
+    o_bad |=> (state_r == ST_FCS) && bad_r);
   a_gap_after_frame :
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n)
     o_tx_en && (state_r == ST_GAP) |=> !o_tx_en);

@@ -15,6 +15,7 @@ module bnt_tx_mac
     output logic            o_skip,        // core pulse per frame dropped before its start
     output logic            o_open,        // a frame taken now is sent or gives o_skip
     output logic            o_underrun,    // core pulse
+    output logic            o_bad,         // core pulse per frame sent bad, underruns excepted
     output logic            o_active,
     input  logic            i_tx_clk,
     input  logic            i_tx_rst_n,
@@ -41,6 +42,7 @@ module bnt_tx_mac
   logic      start_active;
   logic      skip_active;
   logic      underrun_active;
+  logic      bad_active;
   logic      frame_open_r;  // a frame is in the crossing without its eof
   logic      cut_r;  // dropping the rest of a frame
   logic      closing;
@@ -113,7 +115,7 @@ module bnt_tx_mac
     end
   end
 
-  assign o_active = wr_active && start_active && skip_active && underrun_active;
+  assign o_active = wr_active && start_active && skip_active && underrun_active && bad_active;
   assign o_open   = wr_open;
 
   // ---------------------------------------------------------------------------
@@ -127,12 +129,14 @@ module bnt_tx_mac
   logic                    tx_start;
   logic                    tx_skip;
   logic                    tx_underrun;
+  logic                    tx_bad;
   logic                    tx_enable;
   speed_e                  tx_speed;
   logic   [    CTRL_W-1:0] tx_ctrl;
   logic                    start_src_active;
   logic                    skip_src_active;
   logic                    underrun_src_active;
+  logic                    bad_src_active;
   logic                    tx_active;
 
   bnt_cdc_fifo #(
@@ -200,11 +204,23 @@ module bnt_tx_mac
       .o_dst_active(underrun_active)
   );
 
+  bnt_sync_pulse u_sync_bad (
+      .i_src_clk   (i_tx_clk),
+      .i_src_rst_n (i_tx_rst_n),
+      .i_src_pulse (tx_bad),
+      .o_src_active(bad_src_active),
+      .i_dst_clk   (i_clk),
+      .i_dst_rst_n (i_rst_n),
+      .o_dst_pulse (o_bad),
+      .o_dst_active(bad_active)
+  );
+
   // ---------------------------------------------------------------------------
   // TRANSMIT SIDE
   // ---------------------------------------------------------------------------
-  // The sender runs only while all four crossings are up, so no start or skip event is lost.
-  assign tx_active = rd_active && start_src_active && skip_src_active && underrun_src_active;
+  // The sender runs only while all five crossings are up, so no frame event is lost.
+  assign tx_active = rd_active && start_src_active && skip_src_active && underrun_src_active
+      && bad_src_active;
 
   bnt_tx_gmii #(
       .LEVEL_W(LEVEL_W)
@@ -223,7 +239,8 @@ module bnt_tx_mac
       .o_tx_er     (o_tx_er),
       .o_start     (tx_start),
       .o_skip      (tx_skip),
-      .o_underrun  (tx_underrun)
+      .o_underrun  (tx_underrun),
+      .o_bad       (tx_bad)
   );
 
   // ---------------------------------------------------------------------------
