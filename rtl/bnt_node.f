@@ -29,6 +29,8 @@ rtl/fwd/bnt_proxy_table.sv
 rtl/fwd/bnt_fwd_port.sv
 rtl/fwd/bnt_fwd_commit.sv
 rtl/fwd/bnt_fwd.sv
+rtl/sup/bnt_node_table_pkg.sv
+rtl/sup/bnt_node_table.sv
 rtl/ptp/bnt_tc_pkg.sv
 rtl/ptp/bnt_tc_ctx.sv
 rtl/ptp/bnt_tc_held.sv
@@ -50,6 +52,9 @@ rtl/ptp/bnt_servo_pkg.sv
 rtl/ptp/bnt_servo_mul.sv
 rtl/ptp/bnt_servo_loop.sv
 rtl/ptp/bnt_servo.sv
+rtl/sup/bnt_sup_tx.sv
+rtl/sup/bnt_sup_rx.sv
+rtl/sup/bnt_sup.sv
 rtl/tx/bnt_tx_edit.sv
 rtl/tx/bnt_tx_patch.sv
 rtl/tx/bnt_tx_path.sv
