@@ -830,7 +830,7 @@ module bnt_node
     irq_ev[IRQ_PATH_LOST]        = |node_ev.path_lost;
     irq_ev[IRQ_NODE_TABLE_FULL]  = node_ev.full;
     irq_ev[IRQ_TAIL_DROP]        = |tail_drop;
-    irq_ev[IRQ_TX_BAD]           = |tx_bad;
+    irq_ev[IRQ_TX_BAD]           = tx_bad[PORT_C] || (|mac_bad);
     irq_ev[IRQ_MODE_DROP]        = glb_ev.mode_drop;
     irq_ev[IRQ_SERVO_STEP]       = servo_ev.step;
     for (int port = 0; port < NUM_EGRESS; port++) begin
