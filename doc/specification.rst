@@ -1889,8 +1889,8 @@ of its delivery and of its store-and-forward copies together, in one request.
 The first of these that asks for any bit counts. A frame that takes no
 duplicate test counts in none of them, and neither do interlink frames that
 take the own sequence number (their request sets all three bits and tests
-nothing), local frames, and the requests that clear a forward bit after a
-bad cut-through copy.
+nothing), local frames, the second test of a copy parked by the hold rule,
+and the requests that clear a forward bit after a bad cut-through copy.
 
 - LRE_UNIQUE: the key had no live entry, so this is the first copy.
 - LRE_DUPLICATE: the key had a live entry, and no forward bit that the test
@@ -1957,9 +1957,10 @@ never delivered and never enqueued store-and-forward.
    * - TX_TAIL_DROP
      - copies refused by a limit or dropped by a transmit reset
    * - TX_BAD
-     - copies whose frame ended bad and that were sent with an inverted
-       FCS and ``tx_er``, including cut-through copies ended by the stall
-       timeout (ring ports only)
+     - copies sent with an inverted FCS and ``tx_er`` for any cause other
+       than an underrun: a frame that ended bad, a cut-through copy ended
+       by the stall timeout, or a copy cut by a port disable (ring ports
+       only)
    * - DUP_FWD_DISCARD
      - forward copies suppressed by a set forwarded bit
    * - DUP_DELIV_DISCARD
