@@ -239,6 +239,28 @@ package tb_clock_gm_pkg;
     int noise_ps = 0;  // spread of the uncorrected error
     bit up = 1;
     int sent = 0;
+    bit keyed = 0;  // draws follow the Sync's place in a phase instead of the shared generator
+    bit [31:0] key_seed;
+    bit [15:0] key_base;  // sequenceId of the first Sync of the phase
+
+    // From the Sync with sequenceId first on, the path repeats the variation that the same seed
+    // gave in an earlier phase
+    function void replay(bit [31:0] seed, bit [15:0] first);
+      keyed = 1;
+      key_seed = seed;
+      key_base = first;
+    endfunction
+
+    function int unsigned draw(bit [15:0] seq, int which, int unsigned low, int unsigned high);
+      bit [63:0] mixed;
+      if (!keyed) return tb_rand::range(low, high);
+      if (high <= low) return low;
+      mixed = {key_seed, 16'(seq - key_base), 16'(which)} + 64'h9E37_79B9_7F4A_7C15;
+      mixed = (mixed ^ (mixed >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      mixed = (mixed ^ (mixed >> 27)) * 64'h94D0_49BB_1331_11EB;
+      mixed = mixed ^ (mixed >> 31);
+      return low + mixed[47:16] % (high - low + 1);
+    endfunction
   endclass
 
   // What the node's servo is given for one Sync, computed from the grandmaster's own times
@@ -272,6 +294,7 @@ package tb_clock_gm_pkg;
     bit [7:0] sync_log = 8'hF2;  // 2^-14 s, about the 64 us used here
     bit running = 0;
     bit announcing = 1;
+    bit trace = 1;  // keep the cycles after each Sync and its servo sample for write_records
     bit [15:0] sync_seq = 0;
     bit [15:0] announce_seq = 0;
     bit [15:0] hsr_seq = 0;
@@ -357,9 +380,9 @@ package tb_clock_gm_pkg;
       end
       r.gm_tod = clock.at(p.interlink ? r.in_edge_ps : r.in_ps);
       delay_ps = longint'(p.delay_ns) * 1000 +
-          longint'(tb_rand::range(0, 2 * p.jitter_ns * 1000)) - longint'(p.jitter_ns) * 1000;
+          longint'(p.draw(seq, 0, 0, 2 * p.jitter_ns * 1000)) - longint'(p.jitter_ns) * 1000;
       error_ps = p.noise_ps == 0 ? 0 :
-          longint'(tb_rand::range(0, 2 * p.noise_ps)) - longint'(p.noise_ps);
+          longint'(p.draw(seq, 1, 0, 2 * p.noise_ps)) - longint'(p.noise_ps);
       origin = clock.at((p.interlink ? r.in_edge_ps : r.in_ps) - delay_ps);
       corr = tod_diff(r.gm_tod, origin) / LSB + (origin.sub % SUB_PER_NS) / LSB +
           error_ps * 65536 / 1000;
@@ -376,6 +399,7 @@ package tb_clock_gm_pkg;
       records.push_back(r);
       put(p, follow, frame);
       p.sent++;
+      if (!trace) return;
       // The cycles after the Sync show when the servo's update of it reached the time of day
       repeat (TRACE_CYCLES + 2) @(negedge p.history.vif.clk);
       p.history.span(r.in_edge_ps, TRACE_CYCLES, r.steps);
