@@ -6,12 +6,14 @@ dv/tb/tb_env.sv
 dv/tb/tb_ptp_pkg.sv
 dv/tb/tb_clock_pkg.sv
 dv/tb/tb_clock_gm_pkg.sv
+dv/tb/tb_clock_net_pkg.sv
 dv/tb/tb_quad_pkg.sv
 +incdir+dv/tests/cases
 dv/tests/cases/tb_tests_pkg.sv
 dv/tb/tb_node.sv
 dv/tb/tb_ring_node.sv
 dv/tb/tb_ring.sv
+dv/tb/tb_clock_lan.sv
 dv/tb/tb_quad_wire.sv
 dv/tb/tb_quad_link.sv
 dv/tb/tb_quad.sv

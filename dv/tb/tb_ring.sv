@@ -6,6 +6,9 @@ module tb_ring #(
   import tb_pkg::*;
   import tb_env_pkg::*;
   import tb_quad_pkg::*;
+  import tb_clock_pkg::*;
+  import tb_clock_gm_pkg::*;
+  import tb_clock_net_pkg::*;
 
   localparam int HSR_NODES = 4;
   localparam int NODES = 6;  // four in the ring, then the PRP pair
@@ -205,30 +208,8 @@ module tb_ring #(
   int cell_limit[NODES];
 
   task automatic configure(int n);
-    bit [31:0] status;
-    bit [47:0] mac = NODE_MAC + n;
-    int polls = 0;
-    tb_axil axil = tb_slots::axil[n];
-    axil.write(REG_MAC_LO, mac[31:0]);
-    axil.write(REG_MAC_HI, {16'h0, mac[47:32]});
-    axil.write(REG_FILTER_CTRL, filter[n]);
-    axil.write(REG_PORT_CTRL, 32'h7);
-    if (dup_tick != 0) axil.write(REG_DUP_TICK, dup_tick);
-    if (dup_forget != 0) axil.write(REG_DUP_FORGET, dup_forget);
-    if (queue_limit[n] != 0) axil.write(REG_QUEUE_FRAME_LIMIT, queue_limit[n]);
-    if (cell_limit[n] != 0) axil.write(REG_PORT_CELL_LIMIT, cell_limit[n]);
-    axil.write(REG_MODE, {25'h0, net_id[n], 2'b0, 2'(mode[n])});
-    do begin
-      axil.read(REG_MODE_STATUS, status);
-      polls++;
-    end while (!(status[1] && !status[0]) && polls < 2000);
-    if (polls >= 2000) scoreboard.error($sformatf("node %0d: mode never done", n));
-    polls = 0;
-    do begin
-      axil.read(REG_PORT_STATUS, status);
-      polls++;
-      repeat (20) @(posedge clk);
-    end while (status[4] && polls < 5000);
+    configure_node(tb_slots::axil[n], scoreboard, n, NODE_MAC + n, mode[n], net_id[n], filter[n],
+                   dup_tick, dup_forget, queue_limit[n], cell_limit[n]);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -747,6 +728,8 @@ module tb_ring #(
              delivered, touched, twice_allowed, mode_drops);
   endtask
 
+  `include "ring_clock.svh"
+
   // ---------------------------------------------------------------------------
   // TEST
   // ---------------------------------------------------------------------------
@@ -801,6 +784,7 @@ module tb_ring #(
       "ring_san_proxy_full": run_san_proxy_full();
       "ring_reboot_seq": run_reboot_seq();
       "ring_mode_change": run_mode_change();
+      "ring_clock_lock": run_ring_clock();
       default: scoreboard.error($sformatf("unknown test %s", test_name));
     endcase
 
