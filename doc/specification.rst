@@ -2055,6 +2055,10 @@ Targets
      - nothing lost, every frame delivered to the interlink exactly once
    * - servo against a double-precision model (with the servo)
      - within 2 ns
+   * - time error of a locked slave against its grandmaster, with at most
+       three transparent clocks between them (see Budgets)
+     - time of day within plus or minus 30 ns, 1PPS and sampling pulse
+       within 30 ns plus one core cycle
 
 Budgets
 -------
@@ -2069,6 +2073,23 @@ PTP message is decided at word 3, which adds 64 ns (about 501 ns).
 The receive and transmit event synchronizers each add at most 1.3 ns after
 mean compensation, and timestamp quantization is below 0.1 ns, so the
 residence error is within 2.7 ns against the 6 ns target.
+
+A slave's time error comes from the correction of the Syncs on its path.
+Each transparent clock adds at most 6 ns of residence error (the target
+above) and the filtered link delay of its ingress link at most 2 ns. A ring
+of four nodes puts at most three transparent clocks between a grandmaster
+behind one node's interlink and another node, which gives 24 ns. The
+slave's own ingress timestamp adds 1.4 ns and the fixed-point loop at most
+2 ns against the exact loop, about 27 ns in all, so we set the bound at
+30 ns. A combined offset averages the errors of its paths and is never
+worse than the worst of them. A pulse rises at the first core clock edge
+at which the time of day has reached its instant, so it can be up to one
+cycle (2.6 ns) later than the time of day alone would give.
+
+The bound holds once LOCK has been set for 32 Sync intervals. It leaves out
+the grandmaster's own timestamp error and the uncorrected delay of any
+network without transparent clocks ahead of the first node. Those reach the
+offsets unchanged, so a test adds their largest value to the bound.
 
 At 1 Gb/s minimum-size frames arrive at 1.49 M/s per port, one per 258 core
 cycles. The duplicate table takes 192 M requests/s against at most about

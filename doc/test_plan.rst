@@ -42,8 +42,16 @@ Testbench tops
 
 ``tb_ring``
   A ring of four DANH nodes and, beside it, a pair of DANP nodes joined by
-  PRP LANs A and B, with a monitor on every link. HSR-PRP RedBoxes joining
-  the ring to the LANs and grandmaster models are planned.
+  PRP LANs A and B, with a monitor on every link. Grandmaster models can
+  sit behind the interlinks of nodes 0 and 4. HSR-PRP RedBoxes joining the
+  ring to the LANs are planned.
+
+``tb_clock_lan``
+  The PRP pair alone, built from the same node wrapper, with each LAN a
+  store-and-forward switch model that has no transparent clock. Grandmaster
+  models send straight into the switch ports towards each node, so a
+  grandmaster can sit on one LAN or on both. It is the small top for clock
+  tests that need many milliseconds, such as the Announce receipt timeout.
 
 ``tb_quad``
   Two HSR rings of four nodes joined by two QuadBoxes. Each ring holds one
@@ -879,12 +887,28 @@ with a line the script cannot parse, fails.
      - HSR-SAN, then HSR-PRP, with the grandmaster behind the interlink and
        every frame from A sent back into B and the other way round: the
        returning Announces are ignored, C is SLAVE and A and B are MASTER
-   * - ``servo_ring`` (planned)
-     - ring top
-     - four DANH nodes with the grandmaster behind node 0 and seeded delay
-       variation on the ring links: every slave node locked within the
-       specified bound, and the jitter of both paths combined below that of
-       one path
+   * - ``ring_clock_lock``
+     - tb_ring
+     - grandmaster models behind the interlinks of nodes 0 and 4, with a
+       seeded delay corrected in cf and an uncorrected error of plus or
+       minus 2 ns, Syncs every 8 us, background frames: every node locks,
+       and from 32 Syncs after the last LOCK the time of day, 1PPS and
+       sampling pulse of all six nodes stay within the bound of the Targets
+       against the true time of their grandmaster
+   * - ``lan_clock_failover``
+     - tb_clock_lan
+     - one grandmaster per LAN, the better one on LAN A stops: both nodes
+       follow LAN B's within ANNOUNCE_TIMEOUT intervals plus two age ticks,
+       hold over meanwhile, lock again, and stay within the bound against
+       the grandmaster they follow throughout
+   * - ``lan_clock_jitter``
+     - tb_clock_lan
+     - one grandmaster on both LANs with an uncorrected error of plus or
+       minus 20 ns drawn per path and Sync. The same variation runs with
+       both paths and then with LAN B's paths stopped. The standard
+       deviation of the time error against the grandmaster must be smaller
+       with both paths, and both figures are printed on ``CLOCK jitter``
+       lines
 
 Cover points
 ============

@@ -14,6 +14,9 @@ package tb_clock_gm_pkg;
   localparam int ADDR_CLOCK_ID_LO = 'h0E4;
   localparam int ADDR_CLOCK_ID_HI = 'h0E8;
   localparam int ADDR_PDELAY_INTERVAL = 'h0F8;
+  localparam int ADDR_PDELAY_STATUS = 'h10C;
+  localparam int ADDR_A_LINK_DELAY = 'h110;
+  localparam int ADDR_B_LINK_DELAY = 'h114;
   localparam int ADDR_IRQ_STATUS = 'h100;
   localparam int ADDR_BMCA_CTRL = 'h120;
   localparam int ADDR_DATASET_0 = 'h124;
@@ -374,7 +377,15 @@ package tb_clock_gm_pkg;
       r.seq = seq;
       r.in_ps = p.interlink ? p.history.interlink_start(frame.sfd_in_ps, frame.first_fire_ps) :
           frame.sfd_in_ps;
-      if (r.in_ps < 0 || !p.history.at(r.in_ps, r.node_tod, r.in_edge_ps)) begin
+      // A history that was never started gives the pin instant alone, and the record then
+      // holds no node time of day
+      if (r.in_ps < 0) begin
+        lost++;
+        return;
+      end
+      if (p.history.count == 0) begin
+        r.in_edge_ps = r.in_ps;
+      end else if (!p.history.at(r.in_ps, r.node_tod, r.in_edge_ps)) begin
         lost++;
         return;
       end

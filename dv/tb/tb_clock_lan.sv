@@ -164,7 +164,7 @@ module tb_clock_lan #(
   endfunction
 
   task automatic start_clocks(bit [31:0] bmca_ctrl, tb_gm_time followed);
-    servo = new();
+    if (servo == null) servo = new();
     for (int n = 0; n < NODES; n++) begin
       automatic int node = n;
       fork
@@ -175,8 +175,7 @@ module tb_clock_lan #(
     start_ps = $time;
     for (int n = 0; n < NODES; n++) begin
       virtual tb_clock_if vif = tb_clock_probes::find($sformatf("g_node[%0d].", n));
-      history[n] = new(vif);
-      history[n].start();
+      history[n] = new(vif);  // never started, the paths need the pin instants alone
       error[n] = new($sformatf("node %0d", n), vif, followed, SAMPLE_NS);
       error[n].start();
       axil.push_back(tb_slots::axil[n]);
@@ -299,8 +298,14 @@ module tb_clock_lan #(
   // One grandmaster on both LANs, with an uncorrected error drawn per path and Sync. The same
   // variation runs twice: once with both paths, then with LAN B's paths stopped. The combined
   // offset must give the smaller spread of the time error.
+  //
+  // At 8 us per Sync even the largest SERVO_KP removes under 5 % of an offset per Sync, so the
+  // time error wanders with a correlation time of about 20 Syncs. Each phase therefore runs for
+  // 500 Syncs, and the decision is taken on the variance pooled over both nodes. Each node's
+  // figures are printed too.
   localparam int JITTER_NOISE_PS = 20_000;
-  localparam int JITTER_SYNCS = 150;
+  localparam int JITTER_SYNCS = 500;
+  localparam int JITTER_SETTLE_SYNCS = 64;
   localparam longint JITTER_PPS_PS = 64'd1_200_000_000;
 
   task automatic run_jitter();
@@ -308,9 +313,13 @@ module tb_clock_lan #(
     longint last_lock_ps;
     longint phase_ps[2];
     tb_error_stats_t s[2][NODES];
+    bit [31:0] updates[2][NODES];  // servo updates (SAMPLE) in each phase
+    real pooled[2];
     string label[2] = '{"two paths", "one path"};
 
     gm = new_gm("gm_ab", 64'h0200_00FF_FE00_0AB1, 100);
+    servo = new();
+    servo.kp = 32'hFFFF_0000;
     start_clocks(32'h0000_0313, gm.clock);
     gm.clock.ppb = -4_000;
     gm.clock.base = second_at(1_700_000_000, start_ps + JITTER_PPS_PS, gm.clock.ppb);
@@ -326,29 +335,42 @@ module tb_clock_lan #(
     for (int phase = 0; phase < 2; phase++) begin
       #(longint'(SYNC_NS) * 1000 - ($time - start_ps) % (longint'(SYNC_NS) * 1000) + 64'd100_000);
       phase_ps[phase] = $time;
+      for (int n = 0; n < NODES; n++)
+        tb_slots::axil[n].read(ADDR_PTP_COUNTER + 4 * COUNT_SERVO_SAMPLE, updates[phase][n]);
       foreach (gm.paths[k]) begin
         gm.paths[k].replay(seed * 16 + k, gm.sync_seq);
         if (phase == 1 && gm.paths[k].port == PORT_B) gm.paths[k].up = 0;
       end
       #(longint'(JITTER_SYNCS) * SYNC_NS * 1000);
-      for (int n = 0; n < NODES; n++)
+      for (int n = 0; n < NODES; n++) begin
+        bit [31:0] value;
+        tb_slots::axil[n].read(ADDR_PTP_COUNTER + 4 * COUNT_SERVO_SAMPLE, value);
+        updates[phase][n] = value - updates[phase][n];
+      end
+      pooled[phase] = 0.0;
+      for (int n = 0; n < NODES; n++) begin
         s[phase][n] = error[n].check($sformatf("lan jitter, %s", label[phase]),
-                                     phase_ps[phase] + longint'(SETTLE_SYNCS) * SYNC_NS * 1000,
+                                     phase_ps[phase] + longint'(JITTER_SETTLE_SYNCS) * SYNC_NS * 1000,
                                      $time, TIME_ERROR_NS + JITTER_NOISE_PS / 1000.0, 0,
                                      scoreboard);
+        pooled[phase] += s[phase][n].deviation * s[phase][n].deviation / NODES;
+      end
+      pooled[phase] = $sqrt(pooled[phase]);
     end
     gm.running = 0;
 
-    for (int n = 0; n < NODES; n++) begin
-      $display("CLOCK jitter node %0d: two paths std %.3f ns p-p %.3f ns, one path std %.3f ns p-p %.3f ns, ratio %.3f, uncorrected error per path +-%0d ns, %0d Syncs each",
+    for (int n = 0; n < NODES; n++)
+      $display("CLOCK jitter node %0d: two paths std %.3f ns p-p %.3f ns, one path std %.3f ns p-p %.3f ns, ratio %.3f, servo updates %0d and %0d",
                n, s[0][n].deviation, s[0][n].spread, s[1][n].deviation, s[1][n].spread,
                s[1][n].deviation == 0.0 ? 0.0 : s[0][n].deviation / s[1][n].deviation,
-               JITTER_NOISE_PS / 1000, JITTER_SYNCS - SETTLE_SYNCS);
-      if (s[0][n].deviation >= s[1][n].deviation)
-        scoreboard.error($sformatf(
-                         "node %0d: two paths give no smaller time error spread (%.3f ns) than one (%.3f ns)",
-                         n, s[0][n].deviation, s[1][n].deviation));
-    end
+               updates[0][n], updates[1][n]);
+    $display("CLOCK jitter pooled: two paths std %.3f ns, one path std %.3f ns, ratio %.3f, uncorrected error per path +-%0d ns, %0d Syncs per phase, %0d nodes",
+             pooled[0], pooled[1], pooled[1] == 0.0 ? 0.0 : pooled[0] / pooled[1],
+             JITTER_NOISE_PS / 1000, JITTER_SYNCS - JITTER_SETTLE_SYNCS, NODES);
+    if (pooled[0] >= pooled[1])
+      scoreboard.error($sformatf(
+                       "two paths give no smaller time error spread (%.3f ns) than one (%.3f ns)",
+                       pooled[0], pooled[1]));
   endtask
 
   // ---------------------------------------------------------------------------

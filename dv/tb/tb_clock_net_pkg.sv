@@ -221,7 +221,8 @@ package tb_clock_net_pkg;
     function void start();
       fork
         forever begin
-          repeat (EVERY_CYCLES) @(negedge vif.clk);
+          #(longint'(EVERY_CYCLES * CORE_PERIOD_PS));
+          @(negedge vif.clk);
           if (vif.rst_n === 1'b1) begin
             tb_tod_t now;
             now.sec = longint'(vif.tod_sec);

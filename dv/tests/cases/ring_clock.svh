@@ -10,7 +10,8 @@
   localparam int CLOCK_SAMPLE_NS = 10_000;  // SAMPLE_PERIOD_NS of every node
   localparam int CLOCK_SETTLE_SYNCS = 32;
   localparam int CLOCK_NOISE_PS = 2_000;  // uncorrected error ahead of the interlink
-  localparam longint CLOCK_PPS_PS = 64'd700_000_000;  // grandmaster second boundary
+  localparam int CLOCK_PDELAY_US = 16;
+  localparam longint CLOCK_PPS_PS = 64'd450_000_000;  // grandmaster second boundary
   localparam bit [63:0] CLOCK_NODE_ID = 64'h0200_00FF_FEAA_0010;
 
   task automatic run_ring_clock();
@@ -28,6 +29,8 @@
     int entry[NODES];
     int limit_us;
     bit [31:0] status;
+    bit [31:0] delay[2];
+    int polls;
 
     // SLAVE NODES
     servo = new();
@@ -41,13 +44,35 @@
     end
     wait fork;
 
+    // LINK DELAYS
+    // A link of this top is a wire, so the receiver samples the SFD one GMII clock after the
+    // sender launched it. Peer delay on every port measures that clock as the link delay.
+    for (int n = 0; n < NODES; n++) begin
+      tb_slots::axil[n].write(ADDR_PDELAY_INTERVAL, CLOCK_PDELAY_US);
+      tb_slots::axil[n].write(ADDR_PTP_CTRL, 32'h30);
+    end
+    for (int n = 0; n < NODES; n++) begin
+      polls = 0;
+      do begin
+        #(longint'(CLOCK_PDELAY_US) * 1_000_000);
+        tb_slots::axil[n].read(ADDR_PDELAY_STATUS, status);
+      end while (status[1:0] != 2'b11 && ++polls < 20);
+      if (status[1:0] != 2'b11) scoreboard.error($sformatf("node %0d: no link delay measured", n));
+    end
+    #(longint'(CLOCK_PDELAY_US) * 4_000_000);
+    for (int n = 0; n < NODES; n++) begin
+      tb_slots::axil[n].read(ADDR_A_LINK_DELAY, delay[0]);
+      tb_slots::axil[n].read(ADDR_B_LINK_DELAY, delay[1]);
+      $display("CLOCK ring node %0d: link delay A %.3f ns, B %.3f ns", n,
+               real'(delay[0]) / 65536.0, real'(delay[1]) / 65536.0);
+    end
+
     // GRANDMASTERS BEHIND NODES 0 AND 4
     for (int n = 0; n < NODES; n++) entry[n] = n < HSR_NODES ? 0 : 1;
     start_ps = $time;
     for (int g = 0; g < 2; g++) begin
       int node = g == 0 ? 0 : HSR_NODES;
-      history[g] = new(tb_clock_probes::find($sformatf("g_node[%0d].", node)));
-      history[g].start();
+      history[g] = new(tb_clock_probes::find($sformatf("g_node[%0d].", node)));  // never started
       gm[g] = new($sformatf("gm_%0d", node), 64'h0200_00FF_FE00_0D01 + g, 48'h0200_0000_0D01 + g);
       gm[g].dataset.priority1 = 100;
       gm[g].dataset.clock_class = 6;
