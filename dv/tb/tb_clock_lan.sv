@@ -182,15 +182,15 @@ module tb_clock_lan #(
     end
   endtask
 
-  task automatic lock(int limit_us, output longint last_ps);
+  task automatic lock(longint from_ps, int limit_us, output longint last_ps);
     bit [31:0] status;
-    wait_lock(axil, start_ps + longint'(limit_us) * 1_000_000, longint'(SYNC_NS) * 1000, lock_ps);
+    wait_lock(axil, from_ps + longint'(limit_us) * 1_000_000, longint'(SYNC_NS) * 1000, lock_ps);
     last_ps = 0;
     for (int n = 0; n < NODES; n++) begin
       clock_status(tb_slots::axil[n], status);
       $display("CLOCK lan node %0d: A %s, B %s, LOCK after %.1f us", n,
                state_name(port_state(status, PORT_A)), state_name(port_state(status, PORT_B)),
-               lock_ps[n] < 0 ? -1.0 : real'(lock_ps[n] - start_ps) / 1.0e6);
+               lock_ps[n] < 0 ? -1.0 : real'(lock_ps[n] - from_ps) / 1.0e6);
       if (lock_ps[n] < 0) scoreboard.error($sformatf("node %0d: no LOCK within %0d us", n, limit_us));
       else if (lock_ps[n] > last_ps) last_ps = lock_ps[n];
     end
@@ -200,11 +200,11 @@ module tb_clock_lan #(
   // ONE GRANDMASTER PER LAN WITH FAILOVER
   // ---------------------------------------------------------------------------
   // The better grandmaster, on LAN A, stops in mid-run. Both nodes must take the one on LAN B
-  // within the Announce receipt timeout, holding over meanwhile, and stay within the bound
-  // against the grandmaster they follow throughout.
+  // within the Announce receipt timeout, holding over meanwhile, and keep the bound against the
+  // grandmaster they follow while locked.
   localparam int FAILOVER_TIMEOUT = 2;  // ANNOUNCE_TIMEOUT
   localparam int FAILOVER_NOISE_PS = 2_000;
-  localparam longint FAILOVER_PPS_PS = 64'd9_600_000_000;
+  localparam longint FAILOVER_PPS_PS = 64'd9_000_000_000;
 
   task automatic run_failover();
     tb_gm gm[LANS];
@@ -214,6 +214,7 @@ module tb_clock_lan #(
     longint limit_ps;
     longint change_ps[NODES];
     longint to_ps;
+    longint relock_ps;
     bit [31:0] value;
     bit [31:0] status;
     bit [63:0] parent;
@@ -237,7 +238,7 @@ module tb_clock_lan #(
     join_none
 
     // LOCKED TO LAN A
-    lock(600, last_lock_ps);
+    lock(start_ps, 600, last_lock_ps);
     from_ps = last_lock_ps + longint'(SETTLE_SYNCS) * SYNC_NS * 1000;
     if ($time < from_ps + 64'd100_000_000) #(from_ps + 64'd100_000_000 - $time);
     for (int n = 0; n < NODES; n++) begin
@@ -280,13 +281,27 @@ module tb_clock_lan #(
     end
 
     // FOLLOWING LAN B
+    // LOCK is cleared in holdover, so the bound applies again from 32 Syncs after the new LOCK.
+    // The error in between is the holdover drift, printed but not held to the bound.
+    lock($time, 1000, relock_ps);
     to_ps = start_ps + FAILOVER_PPS_PS + 64'd50_000_000;
-    if ($time + 64'd200_000_000 > to_ps) to_ps = $time + 64'd200_000_000;
+    if ($time + 64'd300_000_000 > to_ps) to_ps = $time + 64'd300_000_000;
     #(to_ps - $time);
     for (int n = 0; n < NODES; n++) begin
+      real errors[$];
+      real pps[$];
+      real pulses[$];
+      tb_error_stats_t held;
       clock_status(tb_slots::axil[n], status);
       if (!status[17]) scoreboard.error($sformatf("node %0d: no LOCK to LAN B's grandmaster", n));
-      void'(error[n].check("lan failover", from_ps, to_ps,
+      void'(error[n].check("lan failover, LAN A", from_ps, stop_ps,
+                           TIME_ERROR_NS + FAILOVER_NOISE_PS / 1000.0, 0, scoreboard));
+      error[n].window(stop_ps, relock_ps, errors, pps, pulses);
+      held = error_stats(errors);
+      $display("CLOCK lan failover node %0d: from the stop to the new LOCK (%.3f ms) time error max %.3f ns, mean %.3f ns",
+               n, real'(relock_ps - stop_ps) / 1.0e9, held.worst, held.mean);
+      void'(error[n].check("lan failover, LAN B",
+                           relock_ps + longint'(SETTLE_SYNCS) * SYNC_NS * 1000, to_ps,
                            TIME_ERROR_NS + FAILOVER_NOISE_PS / 1000.0, 1, scoreboard));
     end
     gm[1].running = 0;
@@ -330,7 +345,7 @@ module tb_clock_lan #(
       background(0, 10, 40_000);
       background(1, 10, 40_000);
     join_none
-    lock(600, last_lock_ps);
+    lock(start_ps, 600, last_lock_ps);
 
     for (int phase = 0; phase < 2; phase++) begin
       #(longint'(SYNC_NS) * 1000 - ($time - start_ps) % (longint'(SYNC_NS) * 1000) + 64'd100_000);
