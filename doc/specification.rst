@@ -2104,10 +2104,11 @@ worse than the worst of them. A pulse rises at the first core clock edge
 at which the time of day has reached its instant, so it can be up to one
 cycle (2.6 ns) later than the time of day alone would give.
 
-The bound holds once LOCK has been set for 32 Sync intervals. It leaves out
-the grandmaster's own timestamp error and the uncorrected delay of any
-network without transparent clocks ahead of the first node. Those reach the
-offsets unchanged, so a test adds their largest value to the bound.
+The bound holds while LOCK is set, from 32 Sync intervals after it was set,
+and so not in holdover. It leaves out the grandmaster's own timestamp error
+and the uncorrected delay of any network without transparent clocks ahead of
+the first node. Those reach the offsets unchanged, so a test adds their
+largest value to the bound.
 
 At 1 Gb/s minimum-size frames arrive at 1.49 M/s per port, one per 258 core
 cycles. The duplicate table takes 192 M requests/s against at most about
