@@ -17,6 +17,13 @@ class test_reg_map extends tb_test;
   localparam int IRQ_BITS = 24;
   localparam int SWEEP_BEFORE = 4;
   localparam int SWEEP_AFTER = 3;
+  localparam int READ_LATENCY = 3;  // rvalid after the AR cycle
+  localparam int SHORT_TICK = 1024;  // smallest legal NODE_TICK
+  localparam int NODE_FORGET_TICKS = 12;
+  localparam int PATH_FORGET_TICKS = 2;
+  localparam int NT_CLEAR_CYCLES = 64;  // NT_STATUS.BUSY after a core reset
+  localparam int LINK_SHOW = 1;  // A_LINK after the cycle that samples the pin edge
+  localparam int LINK_IRQ_SHOW = 2;  // LINK_A after the same cycle
 
   string irq_names[IRQ_BITS] = '{
       "MODE_DONE",
@@ -131,7 +138,7 @@ class test_reg_map extends tb_test;
     add('h018, "MAC_LO", RW, 0, 32'hFFFF_FFFF);
     add('h01C, "MAC_HI", RW, 0, 32'h0000_FFFF);
     add('h020, "PORT_CTRL", RW, 0, 32'h0000_00F7);
-    add('h024, "PORT_STATUS", RO, 0, 32'h0000_0013);
+    add('h024, "PORT_STATUS", RO, 32'h0000_0010, 32'h0000_0013);
     add('h028, "FILTER_CTRL", RW, 0, 32'h0000_0003);
     for (int n = 0; n < 4; n++) begin
       add('h030 + 8 * n, $sformatf("MCAST_LO%0d", n), RW, 0, 32'hFFFF_FFFF);
@@ -211,7 +218,7 @@ class test_reg_map extends tb_test;
     add('h1A8, "NT_INDEX", RW, 0, 32'h0000_00FF);
     add('h1AC, "NT_KEY_LO", RW, 0, 32'hFFFF_FFFF);
     add('h1B0, "NT_KEY_HI", RW, 0, 32'h0000_FFFF);
-    add('h1B4, "NT_STATUS", RO, 0, 32'h003F_FF03);
+    add('h1B4, "NT_STATUS", RO, 32'h0000_0001, 32'h003F_FF03);
     add('h1B8, "NT_MAC_LO", RO, 0, 32'hFFFF_FFFF);
     add('h1BC, "NT_MAC_HI", RO, 0, 32'h0000_FFFF);
     add('h1C0, "NT_COUNT_A", RO, 0, 32'hFFFF_FFFF);
@@ -372,8 +379,13 @@ class test_reg_map extends tb_test;
       end
       if (r_now) begin
         if (!ar_open) error($sformatf("AXI4-Lite: R in cycle %0d without a read", cycle));
-        else if (cycle <= ar_last)
-          error($sformatf("AXI4-Lite: R in the AR cycle %0d", cycle));
+        else begin
+          checks++;
+          if (cycle - ar_last != READ_LATENCY)
+            fail("read latency", $sformatf(
+                 "AXI4-Lite: read of %h fired in cycle %0d, R in cycle %0d, expected %0d cycles later",
+                 bus.araddr, ar_last, cycle, READ_LATENCY));
+        end
         if (bus.rresp !== 2'b00) error($sformatf("AXI4-Lite: rresp %b, expected OKAY", bus.rresp));
         r_count++;
         r_last      = cycle;
@@ -731,8 +743,10 @@ class test_reg_map extends tb_test;
   // RESET VALUES
   // ---------------------------------------------------------------------------
   // PORT_STATUS is live: the links follow the pins and REBOOT_HOLD is high for REBOOT_CYCLES.
-  // NT_STATUS.BUSY is high while the table clears itself, so it is polled low first.
+  // NT_STATUS.BUSY is high for the first 64 cycles, and the cycle release_cycle + 1 is the first
+  // with the reset ended. The exact BUSY window is checked by check_nt_reset_busy.
   task automatic check_reset_values(string what);
+    int status_addr = addr_of("NT_STATUS");
     bit [31:0] value;
     bit [31:0] expected;
     longint cycle;
@@ -740,12 +754,86 @@ class test_reg_map extends tb_test;
     expected = {27'h0, cycle - release_cycle < env.reboot_cycles, 2'b00, env.gmii[1].link_up,
                 env.gmii[0].link_up};
     expect_value(addr_of("PORT_STATUS"), expected, value, {what, ", links and hold from the pins"});
+    read_at(status_addr, now(), value, cycle);
+    expect_value(status_addr, {31'h0, cycle - release_cycle <= NT_CLEAR_CYCLES}, value, $sformatf(
+                 "%s, read %0d cycles after the release", what, cycle - release_cycle));
     wait_nt_idle(what);
+    check_reg(status_addr, 0, {what, ", once the table has cleared"});
     foreach (regs[n]) begin
-      if (regs[n].name == "PORT_STATUS") continue;
+      if (regs[n].name inside {"PORT_STATUS", "NT_STATUS"}) continue;
       rd(regs[n].addr, value);
       expect_value(regs[n].addr, regs[n].reset, value, what);
     end
+  endtask
+
+  // NT_STATUS read at the edges of the clearing window after a core reset: BUSY in the first 64
+  // cycles with the reset ended, 0 from then on
+  task automatic check_nt_reset_busy();
+    int status_addr = addr_of("NT_STATUS");
+    int offsets[$] = '{0, 1, NT_CLEAR_CYCLES - 4, NT_CLEAR_CYCLES - 3, NT_CLEAR_CYCLES - 2,
+                       NT_CLEAR_CYCLES - 1, NT_CLEAR_CYCLES, NT_CLEAR_CYCLES + 1};
+    bit [31:0] value;
+    longint cycle;
+    foreach (offsets[n]) begin
+      core_reset();
+      read_at(status_addr, release_cycle + 1 + offsets[n], value, cycle);
+      expect_true(cycle == release_cycle + 1 + offsets[n], $sformatf(
+                  "NT_STATUS read planned %0d cycles into the clearing window fired %0d cycles in",
+                  offsets[n], cycle - release_cycle - 1));
+      expect_value(status_addr, {31'h0, offsets[n] < NT_CLEAR_CYCLES}, value, $sformatf(
+                   "read %0d cycles after the first cycle with the core reset ended", offsets[n]));
+    end
+  endtask
+
+  // A ring link that is up through a core reset is first sampled with the reset released at the
+  // end of the release cycle, so it shows in PORT_STATUS from the first cycle after the reset and
+  // sets LINK_A and LINK_B once, one cycle later. One reset per read cycle, because a read
+  // occupies the bus for several cycles.
+  task automatic check_link_through_reset();
+    int port_addr = addr_of("PORT_STATUS");
+    int irq_addr = addr_of("IRQ_STATUS");
+    bit [31:0] value;
+    longint cycle;
+    int port_first = -1;
+    int irq_first_read = -1;
+    set_links(1, 1);
+    idle(20);
+    for (int offset = 0; offset < 8 && port_first < 0; offset++) begin
+      core_reset();
+      read_at(port_addr, release_cycle + 1 + offset, value, cycle);
+      if (offset == 0)
+        expect_field(port_addr, "REBOOT_HOLD", 1, value[4],
+                     "links up through a core reset, read in the first cycle after it");
+      if (value[1:0] == 2'b11) port_first = offset;
+      else expect_field(port_addr, "A_LINK B_LINK", 0, value[1:0],
+                        $sformatf("links up through a core reset, read %0d cycles after it", offset));
+    end
+    for (int offset = 0; offset < 8 && irq_first_read < 0; offset++) begin
+      core_reset();
+      read_at(irq_addr, release_cycle + 1 + offset, value, cycle);
+      if (value[2:1] == 2'b11) irq_first_read = offset;
+      else expect_field(irq_addr, "LINK_A LINK_B", 0, value[2:1],
+                        $sformatf("links up through a core reset, read %0d cycles after it", offset));
+    end
+    $display("%t links up through a core reset: PORT_STATUS shows them %0d cycles and IRQ_STATUS %0d cycles after the first cycle with the reset ended",
+             $time, port_first, irq_first_read);
+    expect_true(port_first == LINK_SHOW - 1 && irq_first_read == LINK_IRQ_SHOW - 1, $sformatf(
+                "links up through a core reset: PORT_STATUS shows them from %0d and IRQ_STATUS from %0d cycles after the reset, expected %0d and %0d",
+                port_first, irq_first_read, LINK_SHOW - 1, LINK_IRQ_SHOW - 1));
+
+    // set once: after a W1C the bits stay clear while the pins stay up
+    idle(20);
+    wr(irq_addr, 32'h6);
+    idle(50);
+    rd(irq_addr, value);
+    expect_field(irq_addr, "LINK_A LINK_B", 0, value[2:1],
+                 "links up through a core reset, 50 cycles after their W1C");
+    read_at(port_addr, now(), value, cycle);
+    expect_value(port_addr, {27'h0, cycle - release_cycle < env.reboot_cycles, 4'h3}, value,
+                 "links up through a core reset, after the W1C");
+    set_links(0, 0);
+    idle(20);
+    core_reset();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1416,6 +1504,25 @@ class test_reg_map extends tb_test;
     wait_nt_idle("READ_INDEX");
   endtask
 
+  // READ_MAC of a learned HSR node: its alive and seen paths, and its frame counts
+  task automatic nt_expect(bit [47:0] mac, bit [1:0] alive, bit [1:0] seen, int count_a,
+                           int count_b, string what);
+    int status_addr = addr_of("NT_STATUS");
+    bit [31:0] status;
+    bit [31:0] value;
+    nt_read_mac(mac);
+    rd(status_addr, status);
+    expect_field(status_addr, "FOUND", 1, status[1], {what, ", READ_MAC"});
+    expect_field(status_addr, "INDEX set", nt_set(mac), status[15:10], {what, ", READ_MAC"});
+    expect_field(status_addr, "NODE_TYPE", 0, status[17:16], {what, ", HSR frames only"});
+    expect_field(status_addr, "A_ALIVE B_ALIVE", alive, {status[19], status[18]}, what);
+    expect_field(status_addr, "A_SEEN B_SEEN", seen, {status[21], status[20]}, what);
+    check_reg(addr_of("NT_MAC_LO"), mac[31:0], {what, ", READ_MAC"});
+    check_reg(addr_of("NT_MAC_HI"), {16'h0, mac[47:32]}, {what, ", READ_MAC"});
+    check_reg(addr_of("NT_COUNT_A"), count_a, {what, ", frames on A"});
+    check_reg(addr_of("NT_COUNT_B"), count_b, {what, ", frames on B"});
+  endtask
+
   task automatic check_node_table_commands(bit [47:0] known);
     int status_addr = addr_of("NT_STATUS");
     int mac_lo = addr_of("NT_MAC_LO");
@@ -1575,20 +1682,39 @@ class test_reg_map extends tb_test;
                  "one node and four of one set learned");
     clear_irq();
 
-    // PATH_LOST and NODE_REMOVED on a short node tick
-    write_full(addr_of("NODE_FORGET"), 6);
-    write_full(addr_of("PATH_FORGET"), 2);
-    // a new NODE_TICK takes effect at the next tick, and the first comes NODE_TICK reset cycles
-    // after the core reset
-    write_full(addr_of("NODE_TICK"), 1024);
-    at_cycle(release_cycle + 384000 + 3 * 1024);
+    // PATH_LOST and NODE_REMOVED on a short node tick. A new NODE_TICK takes effect at once,
+    // and more than 1,024 cycles have passed since the last tick, so ticks follow every 1,024
+    // cycles from the write on.
+    write_full(addr_of("NODE_FORGET"), NODE_FORGET_TICKS);
+    write_full(addr_of("PATH_FORGET"), PATH_FORGET_TICKS);
+    write_full(addr_of("NODE_TICK"), SHORT_TICK);
     ring(0, two_path, 80);
     ring(1, two_path, 80);
-    for (int tick = 0; tick < 8; tick++) begin
+    idle(200);
+    nt_expect(two_path, 2'b11, 2'b11, 1, 1, "node seen on A and B");
+    // the W1C checks of one bit clear every other bit, so PATH_LOST is taken well ahead of the
+    // removals
+    for (int tick = 0; tick < NODE_FORGET_TICKS + 3; tick++) begin
       ring(0, two_path, 80);
-      idle(1024);
+      idle(SHORT_TICK);
+      if (tick == PATH_FORGET_TICKS + 1) begin
+        nt_expect(two_path, 2'b01, 2'b11, tick + 2, 1,
+                  "B path silent for more than PATH_FORGET ticks while A is alive");
+        expect_count("B_PATH_LOST", "B path silent for more than PATH_FORGET ticks while A is alive");
+        expect_irq(16, "B path silent for more than PATH_FORGET ticks while A is alive");
+        clear_irq();
+      end
     end
-    expect_irq(16, "B path silent for more than PATH_FORGET ticks while A is alive");
+    nt_expect(two_path, 2'b01, 2'b11, NODE_FORGET_TICKS + 4, 1, "node alive on A alone");
+    rd(addr_of("NODE_REMOVED"), value);
+    expect_field(addr_of("NODE_REMOVED"), "count", 6, value,
+                 "REMOTE_SA, the first node and four of one set silent for more than NODE_FORGET ticks");
+    rd(addr_of("NODE_COUNT"), value);
+    expect_field(addr_of("NODE_COUNT"), "NODE_COUNT", 1, value,
+                 "all nodes but the one alive on A removed");
+    nt_read_mac(node);
+    rd(addr_of("NT_STATUS"), value);
+    expect_field(addr_of("NT_STATUS"), "FOUND", 0, value[1], "READ_MAC of a removed node");
     expect_irq(15, "nodes silent for more than NODE_FORGET ticks");
     write_full(addr_of("NODE_TICK"), 384000);
     clear_irq();
@@ -1637,6 +1763,12 @@ class test_reg_map extends tb_test;
     env.sink.cut_allowed  = 1;
 
     set_links(0, 0);
+    fork
+      begin
+        @(posedge env.core.rst_n);
+        release_cycle = env.core.cycles;
+      end
+    join_none
     env.reset_all();
     bus.bready = 1;
     bus.rready = 1;
@@ -1644,7 +1776,6 @@ class test_reg_map extends tb_test;
       watch_bus();
     join_none
     step();
-    release_cycle = now() - 8;
     foreach (regs[n]) if (regs[n].access == RW) shadow[regs[n].addr] = regs[n].reset;
 
     // RESET VALUES FROM THE START STATE
@@ -1664,6 +1795,8 @@ class test_reg_map extends tb_test;
     idle(20);
     core_reset();
     check_reset_values("reset value after writes to every register");
+    check_nt_reset_busy();
+    check_link_through_reset();
 
     // FIRST CYCLE AFTER A CORE RESET
     check_first_cycle(1, addr_of("MAC_LO"));
@@ -1686,6 +1819,9 @@ class test_reg_map extends tb_test;
     check_clear_read();
 
     measure_event(3, "LINK_A edge in PORT_STATUS.A_LINK", first);
+    expect_true(first == LINK_SHOW, $sformatf(
+                "PORT_STATUS.A_LINK shows %0d cycles after the cycle that first samples the i_a_link_up edge, expected %0d",
+                first, LINK_SHOW));
     measure_event(0, "LINK_A edge in IRQ_STATUS", first);
     if (first >= 0) begin
       int second;
@@ -1695,9 +1831,9 @@ class test_reg_map extends tb_test;
                   first,
                   second
                   ));
-      expect_true(first >= 3 && first <= 6, $sformatf(
-                  "IRQ_STATUS.LINK_A shows %0d cycles after the i_a_link_up edge, expected at least 3 (two synchronizer flops, then the bit is set in the cycle after the edge)",
-                  first));
+      expect_true(first == LINK_IRQ_SHOW, $sformatf(
+                  "IRQ_STATUS.LINK_A shows %0d cycles after the cycle that first samples the i_a_link_up edge, expected %0d",
+                  first, LINK_IRQ_SHOW));
       race_sweep(0, "W1C of LINK_A against its event", first);
       enable_sweep(first);
     end
@@ -1712,6 +1848,10 @@ class test_reg_map extends tb_test;
 
     // INTERRUPTS RAISED FROM THE PINS
     raise_irqs();
+
+    // counter words without a counter still read 0 after the traffic
+    for (int addr = 'h200; addr < 'h400; addr += 4)
+    if (!mapped(addr)) check_reg(addr, 0, "counter word without a counter, after traffic");
 
     $display("%t %0d patterns left out because no legal value fits their strobes", $time,
              skipped);
