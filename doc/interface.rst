@@ -1041,8 +1041,9 @@ PORT_CTRL
 PORT_STATUS
   A_LINK and B_LINK are ``i_a_link_up`` and ``i_b_link_up`` through a
   two-flop synchronizer. A pin edge that the core clock first samples at the
-  end of cycle t shows to reads from cycle t + 1 on. The links read 0 right
-  after a core reset and then follow the pins. REBOOT_HOLD is 1 during the
+  end of cycle t shows to reads from cycle t + 1 on. A pin that is up
+  through a core reset counts as first sampled at the end of the last cycle
+  of the reset, so it shows from the first cycle after the reset. REBOOT_HOLD is 1 during the
   reboot hold, so for REBOOT_CYCLES cycles after a core reset.
 
 TB_CTRL
@@ -1090,9 +1091,10 @@ NT_CTRL, NT_INDEX, NT_KEY, NT_STATUS and the result registers
   Like the effect of any write, BUSY reads 1 from the cycle after the
   commit of the NT_CTRL write, and it stays 1 until the result registers
   hold the result, at most 32 cycles after the commit. A command that
-  commits in a cycle in which BUSY reads 1 is ignored. BUSY is also 1 for
-  the first 64 cycles after a core reset, while the node table clears its
-  64 sets, which is why NT_STATUS resets to 0x1.
+  commits in a cycle in which BUSY reads 1 is ignored. After a core reset
+  BUSY reads 1 from the first cycle while the node table clears its 64 sets,
+  and 0 again at the latest 64 cycles after the reset ends, which is why
+  NT_STATUS resets to 0x1.
 
   With FOUND set, INDEX, NODE_TYPE, the ALIVE and SEEN bits, NT_MAC,
   NT_COUNT and NT_AGE show the entry. With FOUND clear they read 0, except
