@@ -111,6 +111,9 @@ typedef struct {
   int deliv_port;        // ring port whose copy set the delivered bit, -1 for none
   long long deliv_ps;    // and the end of that copy
   unsigned deliv_id;
+  int first_port;        // ring port whose copy counted LRE_UNIQUE on this entry, -1 for none
+  long long first_ps;    // and the end of that copy
+  unsigned first_asked;  // forward bits that copy's test asked for
 } dup_entry_t;
 
 // The age clock: ticks since core reset as a function of time, one segment per DUP_TICK value
@@ -219,6 +222,7 @@ static uint32_t lre_cnt[BNT_MODEL_PORTS][LRE_COUNTERS];
 static uint32_t lre_slack[BNT_MODEL_PORTS][LRE_COUNTERS];
 static int lre_dont_care[BNT_MODEL_PORTS][LRE_COUNTERS];
 static int lre_port = -1;  // port of the frame in hand until its first duplicate test has counted
+static long long frame_end_ps;  // end of the frame in hand at the pins
 static expect_list_t expects[BNT_MODEL_PORTS];
 
 // Observations that arrived before their prediction: a copy cut short by the node can leave
@@ -317,33 +321,37 @@ enum { LIVE_NO, LIVE_YES, LIVE_UNSURE };
 
 // Counts the frame in hand by the response to its first duplicate test: whether the key had a
 // live entry and whether a forward bit that the test asked for was set. An outcome the model
-// cannot pin gives each possible counter one count of slack.
-static void lre_note(int live, unsigned fwd_set, unsigned fwd_maybe) {
-  if (lre_port < 0) return;
+// cannot pin gives each possible counter one count of slack. Returns the counter that counted,
+// or -1 for none or slack.
+static int lre_note(int live, unsigned fwd_set, unsigned fwd_maybe) {
+  if (lre_port < 0) return -1;
   int port = lre_port;
   lre_port = -1;
   if (live == LIVE_NO) {
     lre_cnt[port][LRE_UNIQUE]++;
-    return;
+    return LRE_UNIQUE;
   }
   if (live == LIVE_YES && !fwd_maybe) {
-    lre_cnt[port][fwd_set ? LRE_MULTI : LRE_DUPLICATE]++;
-    return;
+    int counter = fwd_set ? LRE_MULTI : LRE_DUPLICATE;
+    lre_cnt[port][counter]++;
+    return counter;
   }
   if (live == LIVE_UNSURE) lre_slack[port][LRE_UNIQUE]++;
   if (!fwd_set || fwd_maybe) lre_slack[port][LRE_DUPLICATE]++;
   if (fwd_set || fwd_maybe) lre_slack[port][LRE_MULTI]++;
+  return -1;
 }
 
 // The same for a test that the frame may not have made
-static void lre_note_open(int live, unsigned fwd_set, unsigned fwd_maybe) {
-  if (lre_port < 0) return;
+static int lre_note_open(int live, unsigned fwd_set, unsigned fwd_maybe) {
+  if (lre_port < 0) return -1;
   int port = lre_port;
   lre_port = -1;
   if (live == LIVE_NO) lre_slack[port][LRE_UNIQUE]++;
   if (live == LIVE_UNSURE) lre_slack[port][LRE_UNIQUE]++;
   if (live != LIVE_NO && (!fwd_set || fwd_maybe)) lre_slack[port][LRE_DUPLICATE]++;
   if (live != LIVE_NO && (fwd_set || fwd_maybe)) lre_slack[port][LRE_MULTI]++;
+  return -1;
 }
 
 static void lre_unsure(int port) {
@@ -351,6 +359,44 @@ static void lre_unsure(int port) {
   lre_slack[port][LRE_UNIQUE]++;
   lre_slack[port][LRE_DUPLICATE]++;
   lre_slack[port][LRE_MULTI]++;
+}
+
+/* DELIVERY RACE */
+// Each ring port writes the buffer in its own slot of the eight-cycle TDM, behind its own receive
+// crossing, so two copies of one frame whose ends at the pins lie this close together reach the
+// duplicate table in either order.
+#define DELIV_RACE_PS 41667
+
+// Remembers the copy that counted LRE_UNIQUE on an entry. When the other ring port's copy tests
+// the entry within the race window, either copy can have reached the table first: the first
+// copy then counts LRE_UNIQUE or the outcome of testing after the second, and the second its own
+// outcome or LRE_UNIQUE.
+static void lre_race(dup_entry_t *entry, int port, int counter, unsigned mask) {
+  if (port < 0 || port > BNT_MODEL_PORT_B) return;
+  if (counter == LRE_UNIQUE) {
+    entry->first_port = port;
+    entry->first_ps = frame_end_ps;
+    entry->first_asked = mask & (BIT_FWD_A | BIT_FWD_B);
+    return;
+  }
+  int first = entry->first_port;
+  if (first < 0 || first == port) return;
+  long long gap = frame_end_ps - entry->first_ps;
+  if (gap < 0) gap = -gap;
+  if (gap > DELIV_RACE_PS) return;
+  entry->first_port = -1;
+  if (verbose)
+    printf("bnt_model: port %d copy of seq %u raced the first copy from port %d\n", port,
+           entry->seq, first);
+  int swapped = (mask & entry->first_asked) ? LRE_MULTI : LRE_DUPLICATE;
+  lre_cnt[first][LRE_UNIQUE]--;
+  lre_slack[first][LRE_UNIQUE]++;
+  lre_slack[first][swapped]++;
+  if (counter >= 0) {
+    lre_cnt[port][counter]--;
+    lre_slack[port][counter]++;
+  }
+  lre_slack[port][LRE_UNIQUE]++;
 }
 
 /* DUPLICATE TABLE */
@@ -449,6 +495,7 @@ static void dup_allocate(dup_entry_t *entry, unsigned bits, int open) {
   entry->alloc_open = open;
   entry->revive = 0;
   entry->deliv_port = -1;
+  entry->first_port = -1;
 }
 
 // Either the entry lived on or a new one was allocated by this request: every bit outside the
@@ -463,22 +510,25 @@ static void dup_merge(dup_entry_t *entry, unsigned mask) {
 // Test-and-set within the request window of the frame in hand: returns the old bits of the mask,
 // and sets *unsure when the node may have seen them otherwise.
 static unsigned dup_test_set(uint64_t sa, unsigned seq, unsigned mask, int *unsure) {
+  int port = lre_port;
   dup_entry_t *entry = dup_find(sa, seq, 0);
   if (entry == NULL) {
     entry = dup_find(sa, seq, 1);
     dup_allocate(entry, mask, 0);
-    lre_note(LIVE_NO, 0, 0);
+    lre_race(entry, port, lre_note(LIVE_NO, 0, 0), mask);
     return 0;
   }
   int age = dup_age(entry);
   if (age == AGE_DEAD) {
     dup_allocate(entry, mask, 0);
-    lre_note(LIVE_NO, 0, 0);
+    lre_race(entry, port, lre_note(LIVE_NO, 0, 0), mask);
     return 0;
   }
   unsigned old = entry->bits & mask;
   unsigned fwd = mask & (BIT_FWD_A | BIT_FWD_B);
-  lre_note(age == AGE_UNSURE ? LIVE_UNSURE : LIVE_YES, entry->bits & fwd, entry->maybe & fwd);
+  int counter =
+      lre_note(age == AGE_UNSURE ? LIVE_UNSURE : LIVE_YES, entry->bits & fwd, entry->maybe & fwd);
+  if (port >= 0) lre_race(entry, port, counter, mask);
   if (age == AGE_UNSURE || (entry->maybe & mask)) *unsure = 1;
   if (age == AGE_UNSURE) {
     dup_merge(entry, mask);
@@ -499,7 +549,7 @@ static unsigned dup_test_set(uint64_t sa, unsigned seq, unsigned mask, int *unsu
 static unsigned dup_cut_bad(uint64_t sa, unsigned seq, unsigned bit, int maybe_store,
                             int *unsure) {
   // A bad frame that went store-and-forward made no test at all
-  void (*note)(int, unsigned, unsigned) = maybe_store ? lre_note_open : lre_note;
+  int (*note)(int, unsigned, unsigned) = maybe_store ? lre_note_open : lre_note;
   dup_entry_t *entry = dup_find(sa, seq, 0);
   if (entry == NULL) {
     entry = dup_find(sa, seq, 1);
@@ -1012,12 +1062,6 @@ static void hold_apply(ingress_t *in, int egress, int good, int hold, injection_
   glb_cnt[GLB_DUP_FWD_DISCARD]++;
 }
 
-/* DELIVERY RACE */
-// Each ring port writes the buffer in its own slot of the eight-cycle TDM, behind its own receive
-// crossing, so two copies of one frame whose ends at the pins lie this close together reach the
-// duplicate table in either order.
-#define DELIV_RACE_PS 41667
-
 static void deliv_note(uint64_t sa, unsigned seq, int port, long long time_ps, unsigned id) {
   dup_entry_t *entry = dup_find(sa, seq, 0);
   if (entry == NULL) return;
@@ -1305,6 +1349,7 @@ static void node_table_learn(const ingress_t *in, int prp) {
 #define REQUEST_SLACK_PS 1000000
 
 static void request_window(int port, int len, long long end_ps) {
+  frame_end_ps = end_ps;
   long long byte_ps = port == BNT_MODEL_PORT_C ? 8000 : byte_time_ps(port);
   req_lo_ps = end_ps - (long long)(len + 12) * byte_ps;
   req_hi_ps = end_ps + REQUEST_SLACK_PS;
