@@ -261,6 +261,7 @@ typedef struct {
   int egress;
   long long time_ps;
   unsigned id;
+  int lre_counter;  // LRE counter of C that the injection counted, -1 for slack, -2 for none
 } injection_t;
 
 #define MAX_INJECTIONS 16
@@ -994,7 +995,7 @@ static void link_last(int port, unsigned id, uint64_t sa, unsigned seq, unsigned
 enum { HOLD_NONE, HOLD_SURE, HOLD_UNSURE };
 
 static void injection_record(uint64_t sa, unsigned seq, int egress, long long time_ps,
-                             unsigned id) {
+                             unsigned id, int lre_counter) {
   injection_t *item = &injections[injection_next];
   injection_next = (injection_next + 1) % MAX_INJECTIONS;
   item->used = 1;
@@ -1003,6 +1004,32 @@ static void injection_record(uint64_t sa, unsigned seq, int egress, long long ti
   item->egress = egress;
   item->time_ps = time_ps;
   item->id = id;
+  item->lre_counter = lre_counter;
+}
+
+// A ring copy that the injection waited on made its test at its header decision, before the
+// injection's test (sure) or around it (unsure). The injection then found that copy's forward bit
+// set and counts LRE_MULTI, which the model could not know when it took the injection first.
+static void injection_lre(const injection_t *injection, int hold) {
+  int counter = injection->lre_counter;
+  for (int i = 0; i < MAX_INJECTIONS; i++) {
+    injection_t *item = &injections[i];
+    if (item->sa == injection->sa && item->seq == injection->seq &&
+        item->time_ps == injection->time_ps)
+      item->lre_counter = -2;
+  }
+  if (counter == -2 || counter == LRE_MULTI) return;
+  if (counter == -1) {
+    lre_slack[BNT_MODEL_PORT_C][LRE_MULTI]++;
+    return;
+  }
+  lre_cnt[BNT_MODEL_PORT_C][counter]--;
+  if (hold == HOLD_SURE) {
+    lre_cnt[BNT_MODEL_PORT_C][LRE_MULTI]++;
+    return;
+  }
+  lre_slack[BNT_MODEL_PORT_C][counter]++;
+  lre_slack[BNT_MODEL_PORT_C][LRE_MULTI]++;
 }
 
 static void injections_clear(void) {
@@ -1045,6 +1072,7 @@ static void hold_apply(ingress_t *in, int egress, int good, int hold, injection_
     printf("bnt_model: port %d frame seq %u holds the injection to port %d (%s)\n", in->port,
            in->parse.hsr_seq, egress, hold == HOLD_SURE ? "sure" : "unsure");
   injection->used = 0;
+  injection_lre(injection, hold);
   // The ring frame's own test was made at its decision, against an entry the model no longer has
   lre_unsure(lre_port);
   lre_port = -1;
@@ -1261,11 +1289,12 @@ static void interlink_in(ingress_t *in) {
     len = insert_tag(out, len, parse->tag_offset, parse->vlan, path, seq);
     // The store-and-forward copies test their bits in one request
     unsigned asked = (egress_usable(0) ? BIT_FWD_A : 0) | (egress_usable(1) ? BIT_FWD_B : 0);
-    if (asked) {
+    int counted = -2;
+    if (asked && lre_port >= 0) {
       dup_entry_t *entry = dup_find(parse->sa, seq, 0);
       int age = entry == NULL ? AGE_DEAD : dup_age(entry);
-      if (age == AGE_DEAD) lre_note(LIVE_NO, 0, 0);
-      else lre_note(age == AGE_UNSURE ? LIVE_UNSURE : LIVE_YES, entry->bits & asked, entry->maybe & asked);
+      if (age == AGE_DEAD) counted = lre_note(LIVE_NO, 0, 0);
+      else counted = lre_note(age == AGE_UNSURE ? LIVE_UNSURE : LIVE_YES, entry->bits & asked, entry->maybe & asked);
     }
     lre_port = -1;
     for (int egress = 0; egress < 2; egress++) {
@@ -1275,7 +1304,7 @@ static void interlink_in(ingress_t *in) {
       unsigned old = dup_test_set(parse->sa, seq, bit, &unsure);
       if (!old || unsure) {
         ring_copy(in, egress, out, len, 0, 0, unsure);
-        injection_record(parse->sa, seq, egress, in->time_ps, next_id - 1);
+        injection_record(parse->sa, seq, egress, in->time_ps, next_id - 1, counted);
         if (!old) link_last(egress, next_id - 1, parse->sa, seq, bit);
       }
       // Whether a suppressed injection counts as a forwarding discard is not specified
