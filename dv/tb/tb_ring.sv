@@ -859,6 +859,85 @@ module tb_ring #(
     return count;
   endfunction
 
+  // SupSequenceNumber and SFD time of every own supervision frame that node n sent on a port
+  function automatic void own_sup_log(int n, int port, output int numbers[$],
+                                      output longint sfd_ps[$]);
+    int body;
+    bytes_t frame;
+    int monitor_index = tx_monitor(n, port);
+    numbers.delete();
+    sfd_ps.delete();
+    foreach (monitor[monitor_index].out_log[k]) begin
+      frame = monitor[monitor_index].out_log[k];
+      body = sup_body(frame);
+      if (body < 0 || frame_sa(frame) != NODE_MAC + n) continue;
+      numbers.push_back(int'(get16(frame, body + 2)));
+      sfd_ps.push_back(monitor[monitor_index].sfd_out_log[k]);
+    end
+  endfunction
+
+  // Whether a port of node n sits on ring link 1, the link the test cuts
+  function automatic bit on_cut_link(int n, int port);
+    return n < HSR_NODES && tx_monitor(n, port) / 2 == 1;
+  endfunction
+
+  // Link 1 at a time: 0 up, 1 within 2 us of a cut or restore, 2 down
+  function automatic int link1_state(longint time_ps);
+    for (int c = 0; c < nt_cut_ps.size(); c++)
+    if (time_ps > nt_cut_ps[c] - 2_000_000 && time_ps < nt_cut_ps[c] + 2_000_000) return 1;
+    for (int c = 0; c < nt_cut_ps.size(); c += 2)
+    if (time_ps >= nt_cut_ps[c] && (c + 1 >= nt_cut_ps.size() || time_ps < nt_cut_ps[c+1]))
+      return 2;
+    return 0;
+  endfunction
+
+  // Every request taken by the generator counts SUP_SENT and takes the next SupSequenceNumber,
+  // but no copy is made for a port whose link is down. A port off link 1 therefore carries every
+  // number from 0 in order, and a port on link 1 misses exactly the numbers whose other copy
+  // left while the link was down (give or take 2 us at each edge).
+  task automatic check_own_sup(int n, int taken);
+    int numbers[2][$];
+    longint sfd_ps[2][$];
+    for (int port = 0; port < 2; port++) own_sup_log(n, port, numbers[port], sfd_ps[port]);
+
+    for (int port = 0; port < 2; port++) begin
+      if (on_cut_link(n, port)) continue;
+      if (numbers[port].size() != taken)
+        scoreboard.error($sformatf("node %0d: SUP_SENT %0d, sent %0d on %s", n, taken,
+                                   numbers[port].size(), port_name(port)));
+      foreach (numbers[port][k])
+      if (numbers[port][k] != k) begin
+        scoreboard.error($sformatf("node %0d: SupSequenceNumber not consecutive on %s", n,
+                                   port_name(port)));
+        break;
+      end
+    end
+
+    for (int port = 0; port < 2; port++) begin
+      int other = port == PORT_A ? PORT_B : PORT_A;
+      int next = 0;
+      int missed = 0;
+      if (!on_cut_link(n, port)) continue;
+      foreach (numbers[other][k]) begin
+        int state = link1_state(sfd_ps[other][k]);
+        bit present = next < numbers[port].size() && numbers[port][next] == numbers[other][k];
+        if (present) next++;
+        else missed++;
+        if (!present && state == 0)
+          scoreboard.error($sformatf("node %0d: supervision frame %0d missing on %s with link 1 up",
+                                     n, numbers[other][k], port_name(port)));
+        if (present && state == 2)
+          scoreboard.error($sformatf("node %0d: supervision frame %0d sent on %s with link 1 down",
+                                     n, numbers[other][k], port_name(port)));
+      end
+      if (next != numbers[port].size())
+        scoreboard.error($sformatf("node %0d: own supervision frames on %s out of order", n,
+                                   port_name(port)));
+      $display("RING node %0d: %0d own supervision frames not sent on %s while link 1 was down", n,
+               missed, port_name(port));
+    end
+  endtask
+
   // Supervision frames of other nodes that reached node n whole, and those that a toggle of
   // link 1 may have cut
   function automatic void sup_arrivals(int n, output int sure, output int unsure);
@@ -897,7 +976,6 @@ module tb_ring #(
     bit [31:0] lost_a;
     bit [31:0] lost_b;
     bit consecutive;
-    int sent;
     int sure;
     int unsure;
     int polls;
@@ -978,12 +1056,10 @@ module tb_ring #(
     for (int n = 0; n < NODES; n++) begin
       int others = n < HSR_NODES ? HSR_NODES - 1 : 1;
       bit leaves = n == 3 || n == 5;
-      sent = own_sup_count(n, PORT_B, consecutive);
-      if (!consecutive) scoreboard.error($sformatf("node %0d: SupSequenceNumber not consecutive", n));
-      if (own_sup_count(n, PORT_A, consecutive) != sent)
-        scoreboard.error($sformatf("node %0d: own supervision frames differ on A and B", n));
+      int taken;
       tb_slots::axil[n].read(node_counter(NODE_SUP_SENT), value);
-      if (value != sent) scoreboard.error($sformatf("node %0d: SUP_SENT %0d, sent %0d", n, value, sent));
+      taken = int'(value);
+      check_own_sup(n, taken);
       sup_arrivals(n, sure, unsure);
       tb_slots::axil[n].read(node_counter(NODE_SUP_RX), value);
       if (value < sure || value > sure + unsure)
@@ -1008,7 +1084,7 @@ module tb_ring #(
       if (value[IRQ_NODE_ADDED] != 1 || value[IRQ_NODE_REMOVED] != !leaves || value[IRQ_NODE_TABLE_FULL] != 0)
         scoreboard.error($sformatf("node %0d: IRQ_STATUS %h", n, value));
       check_ring_lre(n);
-      $display("RING node %0d: SUP_SENT %0d, SUP_RX within %0d to %0d", n, sent, sure, sure + unsure);
+      $display("RING node %0d: SUP_SENT %0d, SUP_RX within %0d to %0d", n, taken, sure, sure + unsure);
     end
   endtask
 
