@@ -222,6 +222,7 @@ static uint32_t lre_cnt[BNT_MODEL_PORTS][LRE_COUNTERS];
 static uint32_t lre_slack[BNT_MODEL_PORTS][LRE_COUNTERS];
 static int lre_dont_care[BNT_MODEL_PORTS][LRE_COUNTERS];
 static int lre_port = -1;  // port of the frame in hand until its first duplicate test has counted
+static int lre_open;       // the frame in hand may have been dropped whole before any test
 static long long frame_end_ps;  // end of the frame in hand at the pins
 static expect_list_t expects[BNT_MODEL_PORTS];
 
@@ -324,8 +325,11 @@ enum { LIVE_NO, LIVE_YES, LIVE_UNSURE };
 // live entry and whether a forward bit that the test asked for was set. An outcome the model
 // cannot pin gives each possible counter one count of slack. Returns the counter that counted,
 // or -1 for none or slack.
+static int lre_note_open(int live, unsigned fwd_set, unsigned fwd_maybe);
+
 static int lre_note(int live, unsigned fwd_set, unsigned fwd_maybe) {
   if (lre_port < 0) return -1;
+  if (lre_open) return lre_note_open(live, fwd_set, fwd_maybe);
   int port = lre_port;
   lre_port = -1;
   if (live == LIVE_NO) {
@@ -859,6 +863,20 @@ static int port_may_refuse(int port, int len, int queue) {
     if ((list->items[i].queue & 63) == queue) frames++;
   }
   return cells > cell_limit || frames >= regs.queue_limit;
+}
+
+// Whether the frame buffer may lack the 16 free cells that a frame reserves at its first word.
+// The copies still expected on every port stand in for the cells held. A frame with two copies
+// counts twice, which errs towards a possible drop.
+#define BUFFER_CELLS 512
+#define RESERVE_CELLS 16
+
+static int buffer_may_refuse(void) {
+  unsigned cells = 0;
+  for (int port = 0; port < BNT_MODEL_PORTS; port++)
+    for (int i = 0; i < expects[port].count; i++)
+      cells += (unsigned)(expects[port].items[i].len + 10 + CELL_BYTES - 1) / CELL_BYTES;
+  return cells + RESERVE_CELLS > BUFFER_CELLS;
 }
 
 static void expect_push(int port, const uint8_t *bytes, int len, int bad, int in_port, int cls,
@@ -1613,7 +1631,9 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
     return 0;
   }
 
+  // A lossy frame that meets a full buffer may be dropped at admission, before any test
   lre_port = port;
+  lre_open = (flags & BNT_MODEL_FL_LOSSY) != 0 && buffer_may_refuse();
   if (port == BNT_MODEL_PORT_C) {
     interlink_lsdu_check(&in);
     if (in.good) interlink_in(&in);
@@ -1621,6 +1641,7 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
     ring_in(&in);
   }
   lre_port = -1;
+  lre_open = 0;
   retry_pending();
   return 0;
 }
