@@ -111,6 +111,9 @@ typedef struct {
   int deliv_port;        // ring port whose copy set the delivered bit, -1 for none
   long long deliv_ps;    // and the end of that copy
   unsigned deliv_id;
+  int first_port;        // ring port whose copy counted LRE_UNIQUE on this entry, -1 for none
+  long long first_ps;    // and the end of that copy
+  unsigned first_asked;  // forward bits that copy's test asked for
 } dup_entry_t;
 
 // The age clock: ticks since core reset as a function of time, one segment per DUP_TICK value
@@ -219,6 +222,8 @@ static uint32_t lre_cnt[BNT_MODEL_PORTS][LRE_COUNTERS];
 static uint32_t lre_slack[BNT_MODEL_PORTS][LRE_COUNTERS];
 static int lre_dont_care[BNT_MODEL_PORTS][LRE_COUNTERS];
 static int lre_port = -1;  // port of the frame in hand until its first duplicate test has counted
+static int lre_open;       // the frame in hand may have been dropped whole before any test
+static long long frame_end_ps;  // end of the frame in hand at the pins
 static expect_list_t expects[BNT_MODEL_PORTS];
 
 // Observations that arrived before their prediction: a copy cut short by the node can leave
@@ -257,6 +262,7 @@ typedef struct {
   int egress;
   long long time_ps;
   unsigned id;
+  int lre_counter;  // LRE counter of C that the injection counted, -1 for slack, -2 for none
 } injection_t;
 
 #define MAX_INJECTIONS 16
@@ -317,33 +323,40 @@ enum { LIVE_NO, LIVE_YES, LIVE_UNSURE };
 
 // Counts the frame in hand by the response to its first duplicate test: whether the key had a
 // live entry and whether a forward bit that the test asked for was set. An outcome the model
-// cannot pin gives each possible counter one count of slack.
-static void lre_note(int live, unsigned fwd_set, unsigned fwd_maybe) {
-  if (lre_port < 0) return;
+// cannot pin gives each possible counter one count of slack. Returns the counter that counted,
+// or -1 for none or slack.
+static int lre_note_open(int live, unsigned fwd_set, unsigned fwd_maybe);
+
+static int lre_note(int live, unsigned fwd_set, unsigned fwd_maybe) {
+  if (lre_port < 0) return -1;
+  if (lre_open) return lre_note_open(live, fwd_set, fwd_maybe);
   int port = lre_port;
   lre_port = -1;
   if (live == LIVE_NO) {
     lre_cnt[port][LRE_UNIQUE]++;
-    return;
+    return LRE_UNIQUE;
   }
   if (live == LIVE_YES && !fwd_maybe) {
-    lre_cnt[port][fwd_set ? LRE_MULTI : LRE_DUPLICATE]++;
-    return;
+    int counter = fwd_set ? LRE_MULTI : LRE_DUPLICATE;
+    lre_cnt[port][counter]++;
+    return counter;
   }
   if (live == LIVE_UNSURE) lre_slack[port][LRE_UNIQUE]++;
   if (!fwd_set || fwd_maybe) lre_slack[port][LRE_DUPLICATE]++;
   if (fwd_set || fwd_maybe) lre_slack[port][LRE_MULTI]++;
+  return -1;
 }
 
 // The same for a test that the frame may not have made
-static void lre_note_open(int live, unsigned fwd_set, unsigned fwd_maybe) {
-  if (lre_port < 0) return;
+static int lre_note_open(int live, unsigned fwd_set, unsigned fwd_maybe) {
+  if (lre_port < 0) return -1;
   int port = lre_port;
   lre_port = -1;
   if (live == LIVE_NO) lre_slack[port][LRE_UNIQUE]++;
   if (live == LIVE_UNSURE) lre_slack[port][LRE_UNIQUE]++;
   if (live != LIVE_NO && (!fwd_set || fwd_maybe)) lre_slack[port][LRE_DUPLICATE]++;
   if (live != LIVE_NO && (fwd_set || fwd_maybe)) lre_slack[port][LRE_MULTI]++;
+  return -1;
 }
 
 static void lre_unsure(int port) {
@@ -351,6 +364,44 @@ static void lre_unsure(int port) {
   lre_slack[port][LRE_UNIQUE]++;
   lre_slack[port][LRE_DUPLICATE]++;
   lre_slack[port][LRE_MULTI]++;
+}
+
+/* DELIVERY RACE */
+// Each ring port writes the buffer in its own slot of the eight-cycle TDM, behind its own receive
+// crossing, so two copies of one frame whose ends at the pins lie this close together reach the
+// duplicate table in either order.
+#define DELIV_RACE_PS 41667
+
+// Remembers the copy that counted LRE_UNIQUE on an entry. When the other ring port's copy tests
+// the entry within the race window, either copy can have reached the table first: the first
+// copy then counts LRE_UNIQUE or the outcome of testing after the second, and the second its own
+// outcome or LRE_UNIQUE.
+static void lre_race(dup_entry_t *entry, int port, int counter, unsigned mask) {
+  if (port < 0 || port > BNT_MODEL_PORT_B) return;
+  if (counter == LRE_UNIQUE) {
+    entry->first_port = port;
+    entry->first_ps = frame_end_ps;
+    entry->first_asked = mask & (BIT_FWD_A | BIT_FWD_B);
+    return;
+  }
+  int first = entry->first_port;
+  if (first < 0 || first == port) return;
+  long long gap = frame_end_ps - entry->first_ps;
+  if (gap < 0) gap = -gap;
+  if (gap > DELIV_RACE_PS) return;
+  entry->first_port = -1;
+  if (verbose)
+    printf("bnt_model: port %d copy of seq %u raced the first copy from port %d\n", port,
+           entry->seq, first);
+  int swapped = (mask & entry->first_asked) ? LRE_MULTI : LRE_DUPLICATE;
+  lre_cnt[first][LRE_UNIQUE]--;
+  lre_slack[first][LRE_UNIQUE]++;
+  lre_slack[first][swapped]++;
+  if (counter >= 0) {
+    lre_cnt[port][counter]--;
+    lre_slack[port][counter]++;
+  }
+  lre_slack[port][LRE_UNIQUE]++;
 }
 
 /* DUPLICATE TABLE */
@@ -449,6 +500,7 @@ static void dup_allocate(dup_entry_t *entry, unsigned bits, int open) {
   entry->alloc_open = open;
   entry->revive = 0;
   entry->deliv_port = -1;
+  entry->first_port = -1;
 }
 
 // Either the entry lived on or a new one was allocated by this request: every bit outside the
@@ -463,22 +515,25 @@ static void dup_merge(dup_entry_t *entry, unsigned mask) {
 // Test-and-set within the request window of the frame in hand: returns the old bits of the mask,
 // and sets *unsure when the node may have seen them otherwise.
 static unsigned dup_test_set(uint64_t sa, unsigned seq, unsigned mask, int *unsure) {
+  int port = lre_port;
   dup_entry_t *entry = dup_find(sa, seq, 0);
   if (entry == NULL) {
     entry = dup_find(sa, seq, 1);
     dup_allocate(entry, mask, 0);
-    lre_note(LIVE_NO, 0, 0);
+    lre_race(entry, port, lre_note(LIVE_NO, 0, 0), mask);
     return 0;
   }
   int age = dup_age(entry);
   if (age == AGE_DEAD) {
     dup_allocate(entry, mask, 0);
-    lre_note(LIVE_NO, 0, 0);
+    lre_race(entry, port, lre_note(LIVE_NO, 0, 0), mask);
     return 0;
   }
   unsigned old = entry->bits & mask;
   unsigned fwd = mask & (BIT_FWD_A | BIT_FWD_B);
-  lre_note(age == AGE_UNSURE ? LIVE_UNSURE : LIVE_YES, entry->bits & fwd, entry->maybe & fwd);
+  int counter =
+      lre_note(age == AGE_UNSURE ? LIVE_UNSURE : LIVE_YES, entry->bits & fwd, entry->maybe & fwd);
+  if (port >= 0) lre_race(entry, port, counter, mask);
   if (age == AGE_UNSURE || (entry->maybe & mask)) *unsure = 1;
   if (age == AGE_UNSURE) {
     dup_merge(entry, mask);
@@ -499,7 +554,7 @@ static unsigned dup_test_set(uint64_t sa, unsigned seq, unsigned mask, int *unsu
 static unsigned dup_cut_bad(uint64_t sa, unsigned seq, unsigned bit, int maybe_store,
                             int *unsure) {
   // A bad frame that went store-and-forward made no test at all
-  void (*note)(int, unsigned, unsigned) = maybe_store ? lre_note_open : lre_note;
+  int (*note)(int, unsigned, unsigned) = maybe_store ? lre_note_open : lre_note;
   dup_entry_t *entry = dup_find(sa, seq, 0);
   if (entry == NULL) {
     entry = dup_find(sa, seq, 1);
@@ -810,6 +865,20 @@ static int port_may_refuse(int port, int len, int queue) {
   return cells > cell_limit || frames >= regs.queue_limit;
 }
 
+// Whether the frame buffer may lack the 16 free cells that a frame reserves at its first word.
+// The copies still expected on every port stand in for the cells held. A frame with two copies
+// counts twice, which errs towards a possible drop.
+#define BUFFER_CELLS 512
+#define RESERVE_CELLS 16
+
+static int buffer_may_refuse(void) {
+  unsigned cells = 0;
+  for (int port = 0; port < BNT_MODEL_PORTS; port++)
+    for (int i = 0; i < expects[port].count; i++)
+      cells += (unsigned)(expects[port].items[i].len + 10 + CELL_BYTES - 1) / CELL_BYTES;
+  return cells + RESERVE_CELLS > BUFFER_CELLS;
+}
+
 static void expect_push(int port, const uint8_t *bytes, int len, int bad, int in_port, int cls,
                         int ingress, int transit, unsigned prio, int optional, int lossy) {
   expect_list_t *list = &expects[port];
@@ -944,7 +1013,7 @@ static void link_last(int port, unsigned id, uint64_t sa, unsigned seq, unsigned
 enum { HOLD_NONE, HOLD_SURE, HOLD_UNSURE };
 
 static void injection_record(uint64_t sa, unsigned seq, int egress, long long time_ps,
-                             unsigned id) {
+                             unsigned id, int lre_counter) {
   injection_t *item = &injections[injection_next];
   injection_next = (injection_next + 1) % MAX_INJECTIONS;
   item->used = 1;
@@ -953,6 +1022,32 @@ static void injection_record(uint64_t sa, unsigned seq, int egress, long long ti
   item->egress = egress;
   item->time_ps = time_ps;
   item->id = id;
+  item->lre_counter = lre_counter;
+}
+
+// A ring copy that the injection waited on made its test at its header decision, before the
+// injection's test (sure) or around it (unsure). The injection then found that copy's forward bit
+// set and counts LRE_MULTI, which the model could not know when it took the injection first.
+static void injection_lre(const injection_t *injection, int hold) {
+  int counter = injection->lre_counter;
+  for (int i = 0; i < MAX_INJECTIONS; i++) {
+    injection_t *item = &injections[i];
+    if (item->sa == injection->sa && item->seq == injection->seq &&
+        item->time_ps == injection->time_ps)
+      item->lre_counter = -2;
+  }
+  if (counter == -2 || counter == LRE_MULTI) return;
+  if (counter == -1) {
+    lre_slack[BNT_MODEL_PORT_C][LRE_MULTI]++;
+    return;
+  }
+  lre_cnt[BNT_MODEL_PORT_C][counter]--;
+  if (hold == HOLD_SURE) {
+    lre_cnt[BNT_MODEL_PORT_C][LRE_MULTI]++;
+    return;
+  }
+  lre_slack[BNT_MODEL_PORT_C][counter]++;
+  lre_slack[BNT_MODEL_PORT_C][LRE_MULTI]++;
 }
 
 static void injections_clear(void) {
@@ -995,6 +1090,7 @@ static void hold_apply(ingress_t *in, int egress, int good, int hold, injection_
     printf("bnt_model: port %d frame seq %u holds the injection to port %d (%s)\n", in->port,
            in->parse.hsr_seq, egress, hold == HOLD_SURE ? "sure" : "unsure");
   injection->used = 0;
+  injection_lre(injection, hold);
   // The ring frame's own test was made at its decision, against an entry the model no longer has
   lre_unsure(lre_port);
   lre_port = -1;
@@ -1011,12 +1107,6 @@ static void hold_apply(ingress_t *in, int egress, int good, int hold, injection_
   if (index >= 0) expect_remove(egress, index);
   glb_cnt[GLB_DUP_FWD_DISCARD]++;
 }
-
-/* DELIVERY RACE */
-// Each ring port writes the buffer in its own slot of the eight-cycle TDM, behind its own receive
-// crossing, so two copies of one frame whose ends at the pins lie this close together reach the
-// duplicate table in either order.
-#define DELIV_RACE_PS 41667
 
 static void deliv_note(uint64_t sa, unsigned seq, int port, long long time_ps, unsigned id) {
   dup_entry_t *entry = dup_find(sa, seq, 0);
@@ -1217,11 +1307,12 @@ static void interlink_in(ingress_t *in) {
     len = insert_tag(out, len, parse->tag_offset, parse->vlan, path, seq);
     // The store-and-forward copies test their bits in one request
     unsigned asked = (egress_usable(0) ? BIT_FWD_A : 0) | (egress_usable(1) ? BIT_FWD_B : 0);
-    if (asked) {
+    int counted = -2;
+    if (asked && lre_port >= 0) {
       dup_entry_t *entry = dup_find(parse->sa, seq, 0);
       int age = entry == NULL ? AGE_DEAD : dup_age(entry);
-      if (age == AGE_DEAD) lre_note(LIVE_NO, 0, 0);
-      else lre_note(age == AGE_UNSURE ? LIVE_UNSURE : LIVE_YES, entry->bits & asked, entry->maybe & asked);
+      if (age == AGE_DEAD) counted = lre_note(LIVE_NO, 0, 0);
+      else counted = lre_note(age == AGE_UNSURE ? LIVE_UNSURE : LIVE_YES, entry->bits & asked, entry->maybe & asked);
     }
     lre_port = -1;
     for (int egress = 0; egress < 2; egress++) {
@@ -1231,7 +1322,7 @@ static void interlink_in(ingress_t *in) {
       unsigned old = dup_test_set(parse->sa, seq, bit, &unsure);
       if (!old || unsure) {
         ring_copy(in, egress, out, len, 0, 0, unsure);
-        injection_record(parse->sa, seq, egress, in->time_ps, next_id - 1);
+        injection_record(parse->sa, seq, egress, in->time_ps, next_id - 1, counted);
         if (!old) link_last(egress, next_id - 1, parse->sa, seq, bit);
       }
       // Whether a suppressed injection counts as a forwarding discard is not specified
@@ -1305,6 +1396,7 @@ static void node_table_learn(const ingress_t *in, int prp) {
 #define REQUEST_SLACK_PS 1000000
 
 static void request_window(int port, int len, long long end_ps) {
+  frame_end_ps = end_ps;
   long long byte_ps = port == BNT_MODEL_PORT_C ? 8000 : byte_time_ps(port);
   req_lo_ps = end_ps - (long long)(len + 12) * byte_ps;
   req_hi_ps = end_ps + REQUEST_SLACK_PS;
@@ -1539,7 +1631,9 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
     return 0;
   }
 
+  // A lossy frame that meets a full buffer may be dropped at admission, before any test
   lre_port = port;
+  lre_open = (flags & BNT_MODEL_FL_LOSSY) != 0 && buffer_may_refuse();
   if (port == BNT_MODEL_PORT_C) {
     interlink_lsdu_check(&in);
     if (in.good) interlink_in(&in);
@@ -1547,6 +1641,7 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
     ring_in(&in);
   }
   lre_port = -1;
+  lre_open = 0;
   retry_pending();
   return 0;
 }
