@@ -618,7 +618,9 @@ Requests
   receive crossing. The requests of two copies of one frame whose ends
   reach the pins of A and B within 16 core cycles (about 42 ns) of each
   other can therefore reach the table in either order, and either copy
-  can be the one delivered.
+  can be the one delivered. The same holds for the header-decision tests
+  of two cut-through copies whose decision words reach the pins within 16
+  core cycles of each other.
 
 Allocation
   A test-and-set with a non-empty mask that misses allocates in the
