@@ -805,9 +805,78 @@ six port pairs at 1000 or 100 Mb/s, or leaves the target.
    * - ``pdelay_basic`` (planned)
      - tb_ring
      - link delay per port, filter, value held while responses are missing
-   * - ``sup_basic`` (planned)
+
+Supervision, node table and registers
+-------------------------------------
+
+The supervision part of the reference model predicts the node's own
+supervision frames byte for byte on A and B, each within a departure window
+around its round, and keeps a model of the node table: the set of each MAC,
+the lowest free way, the node types from the TLVs, the per-path counts and
+the aging with PATH_FORGET and NODE_FORGET. Every ``tb_node`` test compares
+the LRE counters, the node counters, NODE_COUNT and PROXY_COUNT with the
+model at its end. Where two copies of one frame race into the duplicate
+table, or a lossy frame may be dropped at admission before its test, the
+model accepts a range for LRE_UNIQUE, LRE_DUPLICATE and LRE_MULTI. The ring
+and QuadBox tops have no model per node, so each of their tests ends with
+checks that need none: LRE_ERRORS equals the sum of the six ordered error
+counters, the frames counted by their duplicate test are at most the frames
+received, and NODE_COUNT equals NODE_ADDED less NODE_REMOVED.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Test
+     - Top
+     - Checks
+   * - ``sup_unit``, ``_s7``, ``_rand``
+     - tb_sup
+     - supervision rounds in every mode with a proxy table model, body
+       bytes, SupSequenceNumber, generator backpressure, a core reset in a
+       round, TLV extraction from untagged, VLAN, HSR and VLAN with HSR
+       frames with valid and invalid TLVs on both ports at once
+   * - ``node_table_unit``, ``_s7``, ``_rand``
+     - tb_node_table
+     - learning on both paths, a full set, aging with path lost and node
+       removed, READ_INDEX and READ_MAC against a model of the table, a
+       command while BUSY, learns during the reset clear, ages past 2^16
+       ticks, random traffic against the model
+   * - ``sup_rx``
+     - tb_node
+     - received supervision frames in each mode with valid and invalid
+       TLVs and VDAN and RedBox types, entries read by index and by MAC
+   * - ``nt_full``
+     - tb_node
+     - one set filled by MACs of the same hash, NODE_TABLE_FULL and its
+       interrupt, a live node never evicted
+   * - ``nt_aging``
+     - tb_node
+     - NODE_TICK 1,024, path lost on one path, node removed, the events and
+       interrupts
+   * - ``sup_send_danh``, ``_danp``, ``_san``, ``_prp``
+     - tb_node
+     - the node's own supervision rounds in each mode, with proxy entries in
+       HSR-SAN and HSR-PRP
+   * - ``ring_node_table``
      - tb_ring
-     - supervision frames sent and read, node table counters
+     - every node's table holds the others with both paths alive, a cut of
+       ring link 1 loses exactly the paths that crossed it (A_PATH_LOST,
+       B_PATH_LOST and IRQ_STATUS.PATH_LOST), nodes that stop sending are
+       removed after NODE_FORGET, and every supervision frame decodes clean
+   * - ``regs_unit``
+     - tb_regs
+     - the register file alone: every counter address, the exact-cycle races
+       of counter read, CLEAR_COUNTERS, W1C and IRQ_STATUS read, the
+       ``o_irq`` timing and the node table command rules
+   * - ``reg_map``, ``reg_map_rand``
+     - tb_node
+     - every register of the interface specification: reset value (also
+       from a random start), access type with every field mask and strobe,
+       reserved bits, unmapped addresses, an access in the first cycle after
+       a core reset, the races of "Requests that meet" swept cycle by cycle
+       around their events, and ``o_irq`` for every interrupt bit that the
+       pins can raise (bits 0 to 2, 6 and 14 to 23)
 
 Servo and BMCA
 --------------

@@ -1664,6 +1664,7 @@ class test_reg_map extends tb_test;
       spec.hsr = 1;
       spec.lsdu_delta = 2;
       frame = make(spec);
+      frame.mark = "lsdu";
       send_ring(0, frame);
     end
     expect_count("A.RX_LSDU_ERR", "HSR frame with a wrong LSDU size on A");
