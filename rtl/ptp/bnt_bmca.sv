@@ -75,6 +75,7 @@ module bnt_bmca
   logic [ US_COUNT_W-1:0] us_count_r;
   logic [AGE_COUNT_W-1:0] age_count_r;
   logic                   us_tick;
+  logic                   us_tick_r;  // the interval countdowns take a registered tick
   logic                   age_tick;
 
   assign us_tick  = us_count_r == US_COUNT_W'(US_CYCLES - 1);
@@ -83,9 +84,11 @@ module bnt_bmca
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       us_count_r  <= '0;
+      us_tick_r   <= 1'b0;
       age_count_r <= '0;
     end else begin
       us_count_r  <= us_tick ? '0 : us_count_r + US_COUNT_W'(1);
+      us_tick_r   <= us_tick;
       age_count_r <= age_tick ? '0 : age_count_r + AGE_COUNT_W'(1);
     end
   end
@@ -187,7 +190,7 @@ module bnt_bmca
       .i_domain              (domain_r),
       .i_sync_interval_us    (i_cfg.sync_interval_us),
       .i_announce_interval_us(i_cfg.announce_interval_us),
-      .i_us_tick             (us_tick),
+      .i_us_tick             (us_tick_r),
       .i_master              (master),
       .i_ann                 (ann),
       .i_now                 (i_now),
