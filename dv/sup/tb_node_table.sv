@@ -335,12 +335,18 @@ module tb_node_table;
       if (!ok) @(posedge clk);
     end while (!ok);
     for (int p = 0; p < NUM_RING; p++) begin
-      learn[p]    <= l[p];
-      learn_valid[p] <= mask[p];
+      learn[p] <= l[p];
       if (mask[p]) last_learn_cycle[p] = cycle;
     end
-    @(posedge clk);
-    learn_valid <= '0;
+
+    // The strobe is set and cleared from one statement. Verilator's timing mode
+    // keeps the first of two writes from different statements in one time step,
+    // and the clear of one learn meets the set of the next when learns are
+    // issued from a loop.
+    for (int step = 0; step < 2; step++) begin
+      learn_valid <= (step == 0) ? mask : '0;
+      if (step == 0) @(posedge clk);
+    end
   endtask
 
   task automatic learn_one(int p, logic [MAC_W-1:0] mac, node_type_e node_type, bit sup);
