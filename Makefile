@@ -9,7 +9,7 @@ MACROS_F := rtl/sim_macros.f
 UNIT_F   := rtl/bqm.f rtl/dup.f
 SHIPPED  := bnt_node:$(NODE_F) bnt_bqm:rtl/bqm.f bnt_dup:rtl/dup.f
 
-.PHONY: all lint lint-verilator lint-slang test elab model formal equiv clean
+.PHONY: all lint lint-verilator lint-slang test elab model formal equiv coverage clean
 
 all: lint elab test
 
@@ -70,6 +70,15 @@ equiv:
 	  python3 dv/mutants/apply.py dv/mutants/mutants.tsv $$mutant build/equiv/$$mutant; \
 	  eqy -f -j $(JOBS) -d $(BUILD)/eqy/$$mutant dv/mutants/equiv/$$mutant.eqy; \
 	done
+
+# ---------------------------------------------------------------------------
+# COVERAGE (Verilator line, branch and cover points of the RTL)
+# ---------------------------------------------------------------------------
+# The tests of dv/coverage/runs.list, with the exclusions of
+# dv/coverage/exclusions.tsv. Fails below 90% of lines or branches, or when a
+# build or a run fails.
+coverage:
+	python3 dv/scripts/coverage.py --build $(BUILD) --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,317 @@
+#!/usr/bin/env python3
+"""Line, branch and cover point coverage of the RTL, measured in Verilator."""
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import pathlib
+import re
+import subprocess
+import sys
+import time
+
+# BUILDS
+MACROS = ["-f", "rtl/sim_macros.f"]
+NODE = MACROS + ["-f", "rtl/bnt_node.f", "-f", "dv/tb/tb.f", "dv/model/bnt_model.c"]
+TOPS = {
+    "tb_dup": MACROS + ["-f", "rtl/dup.f", "-f", "dv/dup/tb.f"],
+    "tb_bqm": MACROS + ["-f", "rtl/bqm.f", "-f", "dv/bqm/tb.f"],
+    "tb_tc": MACROS + ["-f", "dv/tc/tb.f"],
+    "tb_tx_path": MACROS + ["-f", "dv/tx/tb.f"],
+    "tb_sup": MACROS + ["-f", "dv/sup/tb_sup.f"],
+    "tb_node_table": MACROS + ["-f", "dv/sup/tb_node_table.f"],
+    "tb_regs": MACROS + ["-f", "dv/regs/tb.f"],
+    "tb_node": NODE,
+    "tb_ring": NODE,
+    "tb_quad": NODE,
+    "tb_clock_lan": NODE,
+}
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--timescale", "1ps/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2",
+]
+RUN_LIMIT_S = 1200
+
+
+def run_logged(command, log, cwd=None, timeout=None):
+    with open(log, "w") as out:
+        try:
+            return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, cwd=cwd,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"\ntime-out after {timeout} s\n")
+            return "timeout"
+
+
+def build(top, out, jobs):
+    root = pathlib.Path.cwd()
+    obj = out / "obj" / top
+    obj.mkdir(parents=True, exist_ok=True)
+    command = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "--Mdir", str(obj),
+               "-j", str(jobs), "-CFLAGS", f"-I{root}/sw -I{root}/dv/model", *TOPS[top]]
+    start = time.time()
+    status = run_logged(command, out / f"build_{top}.log")
+    return top, status, time.time() - start
+
+
+def simulate(test, out):
+    name, top, seed, plusargs = test
+    run_dir = out / "run" / name
+    run_dir.mkdir(parents=True, exist_ok=True)
+    data = run_dir / "coverage.dat"
+    if data.exists():
+        data.unlink()
+    binary = (out / "obj" / top / f"V{top}").resolve()
+    command = [str(binary), f"+verilator+seed+{seed}",
+               f"+verilator+coverage+file+{data.resolve()}", f"+out_dir={run_dir.resolve()}",
+               *plusargs]
+    start = time.time()
+    status = run_logged(command, run_dir / "sim.log", cwd=run_dir, timeout=RUN_LIMIT_S)
+    log = (run_dir / "sim.log").read_text(errors="replace")
+    ok = status == 0 and "%Error" not in log and data.exists()
+    return name, ok, status, time.time() - start
+
+
+# TEST SELECTION
+def read_tests(test_list, chosen_list):
+    listed = {}
+    for line in test_list.read_text().splitlines():
+        words = line.split()
+        if words and not words[0].startswith("#"):
+            listed[words[0]] = words
+    tests = []
+    for line in chosen_list.read_text().splitlines():
+        name = line.split("#", 1)[0].strip()
+        if not name:
+            continue
+        if name not in listed:
+            sys.exit(f"coverage: {name} is not in {test_list}")
+        words = listed[name]
+        if words[3] != "pass":
+            sys.exit(f"coverage: {name} is listed {words[3]}, only passing tests are run")
+        if "+RANDOM_STATE" in words[4:]:
+            sys.exit(f"coverage: {name} starts from a random state, which is not run here")
+        if words[1] not in TOPS:
+            sys.exit(f"coverage: no Verilator build for top {words[1]}")
+        tests.append((name, words[1], words[2], words[4:]))
+    return tests
+
+
+# COVERAGE DATA
+def read_points(path):
+    points = {}
+    for line in path.read_text(errors="replace").splitlines():
+        if not line.startswith("C "):
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+        if not match:
+            sys.exit(f"coverage: unparsed line in {path}: {line[:80]}")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+        kind = fields["page"].split("/")[0]
+        key = (kind, fields["f"], int(fields["l"]), fields.get("n", ""), fields.get("o", ""),
+               fields.get("h", "") if kind == "v_user" else "")
+        lines = set()
+        for part in fields.get("S", fields["l"]).split(","):
+            low, _, high = part.partition("-")
+            lines.update(range(int(low), int(high or low) + 1))
+        count = int(match.group(2))
+        if key in points:
+            points[key] = (points[key][0] | lines, max(points[key][1], count))
+        else:
+            points[key] = (lines, count)
+    return points
+
+
+def simulation_only_lines(path):
+    """Lines inside `ifndef SYNTHESIS (or the `else of `ifdef SYNTHESIS)."""
+    stack = []
+    lines = set()
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        word = text.strip().split()
+        directive = word[0] if word else ""
+        if directive in ("`ifdef", "`ifndef"):
+            stack.append([word[1], directive == "`ifndef"])
+        elif directive == "`elsif":
+            stack[-1] = [word[1], False]
+        elif directive == "`else":
+            stack[-1][1] = not stack[-1][1]
+        elif directive == "`endif":
+            stack.pop()
+        elif any(macro == "SYNTHESIS" and undefined for macro, undefined in stack):
+            lines.add(number)
+    return lines
+
+
+def read_exclusions(path):
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 3 or not fields[2].strip():
+            sys.exit(f"coverage: {path}:{number} needs a file, a match and a reason")
+        pattern, match, reason = fields
+        if match != "ifndef SYNTHESIS" and not match.startswith("line "):
+            sys.exit(f"coverage: {path}:{number} has an unknown match {match!r}")
+        rows.append({"row": number, "file": pattern, "match": match, "reason": reason,
+                     "hits": 0})
+    return rows
+
+
+def excluded_lines(rows, file_name, cache):
+    """Line numbers of file_name excluded by each row."""
+    if file_name not in cache:
+        source = pathlib.Path(file_name)
+        text = source.read_text().splitlines()
+        result = []
+        for row in rows:
+            if not fnmatch.fnmatch(file_name, row["file"]):
+                continue
+            if row["match"] == "ifndef SYNTHESIS":
+                result.append((row, simulation_only_lines(source)))
+            else:
+                regex = re.compile(row["match"][len("line "):])
+                result.append((row, {n for n, t in enumerate(text, 1) if regex.search(t)}))
+        cache[file_name] = result
+    return cache[file_name]
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def report(points, rows, minimum, out):
+    files = {}
+    user = []
+    cache = {}
+    for (kind, file_name, line, _, comment, hier), (lines, count) in points.items():
+        if kind == "v_user":
+            user.append((file_name, line, comment, hier, count))
+            continue
+        if not file_name.startswith("rtl/") or kind not in ("v_line", "v_branch"):
+            continue
+        skip = False
+        for row, excluded in excluded_lines(rows, file_name, cache):
+            if line in excluded:
+                row["hits"] += 1
+                skip = True
+        if skip:
+            continue
+        entry = files.setdefault(file_name, {"lines": {}, "branches": [0, 0]})
+        if kind == "v_line":
+            for number in lines:
+                if any(number in excluded for _, excluded in excluded_lines(rows, file_name, cache)):
+                    continue
+                entry["lines"][number] = entry["lines"].get(number, True) and count > 0
+        else:
+            entry["branches"][0] += count > 0
+            entry["branches"][1] += 1
+
+    listed = sorted(str(p) for p in pathlib.Path("rtl").rglob("*.sv"))
+    text = [f"{'file':44} {'lines':>15} {'branches':>15}"]
+    total = [0, 0, 0, 0]
+    unmeasured = []
+    for file_name in listed:
+        entry = files.get(file_name)
+        if entry is None:
+            text.append(f"{file_name:44} {'no points':>15}")
+            if re.search(r"^\s*module\b", pathlib.Path(file_name).read_text(), re.M):
+                unmeasured.append(file_name)
+            continue
+        line_hit = sum(entry["lines"].values())
+        line_all = len(entry["lines"])
+        branch_hit, branch_all = entry["branches"]
+        total = [total[0] + line_hit, total[1] + line_all, total[2] + branch_hit,
+                 total[3] + branch_all]
+        text.append(f"{file_name:44} {line_hit:5}/{line_all:<5} {percent(line_hit, line_all):5.1f}%"
+                    f" {branch_hit:5}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f}%")
+    line_pct = percent(total[0], total[1])
+    branch_pct = percent(total[2], total[3])
+    both_pct = percent(total[0] + total[2], total[1] + total[3])
+    text.append(f"{'total':44} {total[0]:5}/{total[1]:<5} {line_pct:5.1f}%"
+                f" {total[2]:5}/{total[3]:<5} {branch_pct:5.1f}%")
+    text.append(f"lines and branches together: {both_pct:.1f}% (target {minimum:.0f}%)")
+
+    text.append("")
+    text.append("cover points (cover properties and covergroup bins):")
+    for file_name, line, comment, hier, count in sorted(user):
+        text.append(f"  {'hit ' if count else 'MISS'} {count:8} {file_name}:{line} {hier} {comment}")
+    if not user:
+        text.append("  none in the build")
+
+    stale = [row for row in rows if row["hits"] == 0]
+    text.append("")
+    for row in rows:
+        text.append(f"exclusion row {row['row']}: {row['hits']} points ({row['file']}, {row['match']})")
+    for row in stale:
+        text.append(f"exclusion row {row['row']} matches no coverage point")
+    (out / "report.txt").write_text("\n".join(text) + "\n")
+    print("\n".join(text))
+    failed = bool(unmeasured)
+    for file_name in unmeasured:
+        print(f"coverage: {file_name} holds a module but no coverage point")
+    for name, pct in (("line", line_pct), ("branch", branch_pct)):
+        if pct < minimum:
+            print(f"coverage: {name} coverage {pct:.1f}% is below {minimum:.0f}%")
+            failed = True
+    return not failed and not stale
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--tests", default="dv/tests/tests.list")
+    parser.add_argument("--chosen", default="dv/coverage/runs.list")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.tsv")
+    parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--report-only", action="store_true")
+    args = parser.parse_args()
+
+    out = pathlib.Path(args.build) / "coverage"
+    out.mkdir(parents=True, exist_ok=True)
+    tests = read_tests(pathlib.Path(args.tests), pathlib.Path(args.chosen))
+    rows = read_exclusions(pathlib.Path(args.exclusions))
+    failed = []
+    start = time.time()
+
+    if not args.report_only:
+        tops = sorted({test[1] for test in tests}, key=lambda top: top != "tb_node")
+        with concurrent.futures.ThreadPoolExecutor(len(tops)) as pool:
+            for top, status, seconds in pool.map(lambda t: build(t, out, args.jobs), tops):
+                print(f"build {top}: {'ok' if status == 0 else 'FAILED'} {seconds:.0f} s")
+                if status != 0:
+                    failed.append(f"build {top}")
+        runnable = [test for test in tests if f"build {test[1]}" not in failed]
+        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+            for name, ok, status, seconds in pool.map(lambda t: simulate(t, out), runnable):
+                print(f"{'PASS' if ok else 'FAIL'} {name} {seconds:.0f} s")
+                if not ok:
+                    failed.append(f"run {name} (exit {status})")
+        failed += [f"run {test[0]} (not built)" for test in tests if test not in runnable]
+
+    data = [out / "run" / test[0] / "coverage.dat" for test in tests]
+    missing = [str(path) for path in data if not path.exists()]
+    if missing:
+        failed.append("no coverage data: " + " ".join(missing))
+    data = [str(path) for path in data if path.exists()]
+    if not data:
+        print("coverage: no coverage data")
+        return 1
+    merged = out / "merged.dat"
+    status = subprocess.run(["verilator_coverage", "--write", str(merged), *data]).returncode
+    if status != 0:
+        print("coverage: verilator_coverage failed to merge")
+        return 1
+    subprocess.run(["verilator_coverage", "--annotate", str(out / "annotate"),
+                    "--annotate-min", "1", str(merged)], stdout=subprocess.DEVNULL)
+
+    met = report(read_points(merged), rows, args.minimum, out)
+    print(f"coverage: {len(data)} runs merged, {time.time() - start:.0f} s")
+    for item in failed:
+        print(f"coverage: FAILED {item}")
+    return 0 if met and not failed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
