@@ -84,8 +84,8 @@ Lines with ``+RANDOM_STATE`` start the design from a random two-state value
 before reset. Traffic on every port is written as pcap and decoded by
 tshark's HSR, PRP and PTP dissectors, which must report no malformed frame
 and a consistent HSR LSDU size, except for frames the test corrupted on
-purpose. Runs of the same testbenches in Verilator, for coverage, are
-planned.
+purpose. A chosen set of the same tests also runs in Verilator, for
+coverage (see Coverage).
 
 Assertions
 ----------
@@ -174,10 +174,40 @@ Formal proofs
 Coverage
 --------
 
-Line and branch coverage will be measured in Verilator and must reach 90% of
-the RTL, with every exclusion given a reason beside it. The cover points
-below will be covergroups with plain crosses, read from Verilator's coverage
-data. Nothing is measured yet.
+Line and branch coverage is measured in Verilator and must reach 90% of the
+RTL, lines and branches each, with every exclusion given a reason beside it.
+``make coverage`` builds each testbench top that the tests of
+``dv/coverage/runs.list`` need with line and user coverage, runs those tests
+with their seeds and plusargs, merges the data and prints lines and
+branches per RTL file and in total. It fails when a build or a run fails,
+when a file with an ``always`` block has no coverage point, when an
+exclusion matches nothing, or when lines or branches are under 90%. Known tests and
+``+RANDOM_STATE`` lines are not run, because Verilator's random start also
+randomizes the testbench.
+
+A line counts as hit when every block that contains it was entered, so a
+line shared by a taken and an untaken block counts as missed. Each arm of
+an ``if``, ``case`` or ``?:`` is one branch. Points of the same source are
+merged across instances and testbenches. The exclusions are the rows of
+``dv/coverage/exclusions.tsv``, each with its reason. The annotated sources
+are written to ``build/coverage/annotate``.
+
+Verilator keeps the first of two non-blocking writes to one variable in one
+time step when they come from different statements of a suspended process,
+where the simulator keeps the last. A driver that clears a strobe and sets
+it again in the next call therefore writes it from one statement.
+
+The last ``make coverage`` run gave 2,847 of 3,046 lines (93.5%) and 1,659
+of 1,806 branches (91.9%) over 48 runs, and took 21 minutes with eight jobs
+on a shared machine. Two of its 50 runs failed on the LRE counters
+(``backpressure`` and ``twin_hold``, which fail the same way in the
+simulator), so the target failed. The files furthest below 90% are the
+servo loop and its multiplier, the BMCA comparison and decision, and the
+time base, because the servo and BMCA tests with long runs are not in the
+set.
+
+The cover points below are not written yet. ``make coverage`` lists every
+cover property and covergroup bin it finds in the build, hit or missed.
 
 Mutants
 -------
@@ -251,8 +281,9 @@ CI targets
      - outside CI
      - ``fv_dup_once`` (about six minutes)
    * - coverage
-     - planned
-     - line, branch and cover points (once every unit runs at the top)
+     - outside CI
+     - line and branch coverage of the RTL in Verilator, and the cover
+       points found
    * - mutants
      - CI
      - the mutant table against its tests; equivalent and waived survivors
@@ -913,8 +944,8 @@ with a line the script cannot parse, fails.
 Cover points
 ============
 
-Each cover point will be a covergroup or a cross of them, and none is
-measured yet. The covering tests are those above whose checks name the same
+Each cover point will be a covergroup or a cross of them. None is written
+yet, so none is measured. The covering tests are those above whose checks name the same
 feature.
 
 .. list-table::

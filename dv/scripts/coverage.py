@@ -151,7 +151,8 @@ def read_exclusions(path):
         if len(fields) != 3 or not fields[2].strip():
             sys.exit(f"coverage: {path}:{number} needs a file, a match and a reason")
         pattern, match, reason = fields
-        if match != "ifndef SYNTHESIS" and not match.startswith("line "):
+        if match not in ("ifndef SYNTHESIS", "not instantiated") and not match.startswith(
+                ("line ", "function ")):
             sys.exit(f"coverage: {path}:{number} has an unknown match {match!r}")
         rows.append({"row": number, "file": pattern, "match": match, "reason": reason,
                      "hits": 0})
@@ -169,6 +170,20 @@ def excluded_lines(rows, file_name, cache):
                 continue
             if row["match"] == "ifndef SYNTHESIS":
                 result.append((row, simulation_only_lines(source)))
+            elif row["match"] == "not instantiated":
+                continue
+            elif row["match"].startswith("function "):
+                name = row["match"][len("function "):]
+                inside = set()
+                start = None
+                for n, t in enumerate(text, 1):
+                    if start is None and re.search(rf"\bfunction\b.*\b{name}\s*\(", t):
+                        start = n
+                    if start is not None:
+                        inside.add(n)
+                        if re.search(r"\bendfunction\b", t):
+                            break
+                result.append((row, inside))
             else:
                 regex = re.compile(row["match"][len("line "):])
                 result.append((row, {n for n, t in enumerate(text, 1) if regex.search(t)}))
@@ -215,7 +230,12 @@ def report(points, rows, minimum, out):
         entry = files.get(file_name)
         if entry is None:
             text.append(f"{file_name:44} {'no points':>15}")
-            if re.search(r"^\s*module\b", pathlib.Path(file_name).read_text(), re.M):
+            source = pathlib.Path(file_name).read_text()
+            unused = [row for row in rows if row["match"] == "not instantiated"
+                      and fnmatch.fnmatch(file_name, row["file"])]
+            for row in unused:
+                row["hits"] += 1
+            if re.search(r"^\s*always", source, re.M) and not unused:
                 unmeasured.append(file_name)
             continue
         line_hit = sum(entry["lines"].values())
