@@ -1383,11 +1383,12 @@ static int node_table_takes(const ingress_t *in, int mode, int *prp) {
   return !(mode == MODE_HSR_SAN && proxy_has(parse->sa));
 }
 
+// A reset that cuts the frame makes it truncated, so the node table may not take it
 static void node_table_learn(const ingress_t *in, int prp) {
   const parse_t *parse = &in->parse;
   bnt_model_sup_learn(in->port, in->bytes, parse->len, parse->payload_offset,
                       parse->cls == BNT_CLS_SUPERVISION, parse->sa, prp, regs.own_mac,
-                      in->time_ps);
+                      in->time_ps, (in->flags & BNT_MODEL_FL_MAYBE_BAD) != 0);
 }
 
 // The node makes the duplicate requests of a frame between its header decision and shortly after

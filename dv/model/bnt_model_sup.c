@@ -49,6 +49,7 @@ enum { CNT_SUP_SENT, CNT_SUP_RX, CNT_NODE_ADDED, CNT_NODE_REMOVED, CNT_TABLE_FUL
 /* STATE */
 typedef struct {
   int valid;
+  int maybe;  // learned from a frame that a reset may have cut, so the node may lack it
   uint64_t mac;
   int type;
   int seen[2];
@@ -117,6 +118,9 @@ static void count_event(int counter) {
 
 static void count_maybe(int counter) {
   slack[counter]++;
+  if (counter == CNT_NODE_ADDED) irq_unsure |= 1u << IRQ_NODE_ADDED;
+  if (counter == CNT_NODE_REMOVED) irq_unsure |= 1u << IRQ_NODE_REMOVED;
+  if (counter == CNT_TABLE_FULL) irq_unsure |= 1u << IRQ_NODE_TABLE_FULL;
   if (counter == CNT_A_PATH_LOST || counter == CNT_B_PATH_LOST) irq_unsure |= 1u << IRQ_PATH_LOST;
 }
 
@@ -208,7 +212,8 @@ static void scan(long long tick) {
       if (entry->seen[path] && tick - entry->stamp_lo[path] <= (long long)node_forget) stale = 0;
     if (stale) {
       entry->valid = 0;
-      count_event(CNT_NODE_REMOVED);
+      if (entry->maybe) count_maybe(CNT_NODE_REMOVED);
+      else count_event(CNT_NODE_REMOVED);
       continue;
     }
     int lost[2] = {0, 0};
@@ -226,7 +231,8 @@ static void scan(long long tick) {
       long long other_lo = expiry_lo(entry, other, path_forget);
       long long other_hi = expiry_hi(entry, other, path_forget);
       int other_alive = entry->alive[other] && !lost[other];
-      if (other_alive && mine_hi < other_lo) count_event(counter);
+      if (entry->maybe) count_maybe(counter);
+      else if (other_alive && mine_hi < other_lo) count_event(counter);
       else if (other_hi > mine_lo) count_maybe(counter);
     }
     for (int path = 0; path < 2; path++)
@@ -392,8 +398,11 @@ void bnt_model_sup_advance(long long time_ps, const bnt_sup_state_t *state) {
 
 void bnt_model_sup_unsure(void) { dont_care = 1; }
 
+// A frame that a reset may have cut (maybe) is learned only as a new node, kept optional. Once
+// a set holds such a node, its ways and counts are open, so a later frame of that set ends the
+// node table checks.
 void bnt_model_sup_learn(int port, const uint8_t *bytes, int len, int body, int supervision,
-                         uint64_t sa, int prp, uint64_t own_mac, long long time_ps) {
+                         uint64_t sa, int prp, uint64_t own_mac, long long time_ps, int maybe) {
   uint64_t mac = sa;
   int type = prp ? BNT_NODE_DANP : BNT_NODE_DANH;
   int replace = 0;
@@ -407,28 +416,39 @@ void bnt_model_sup_learn(int port, const uint8_t *bytes, int len, int body, int 
       if (tlv[12] == 30 && tlv[13] == 6) type = redbox == mac ? BNT_NODE_REDBOX : BNT_NODE_VDAN;
       else type = tlv[4] == 23 ? BNT_NODE_DANH : BNT_NODE_DANP;
       replace = 1;
-      if (mac != own_mac) counters[CNT_SUP_RX]++;
+      if (mac != own_mac && maybe) slack[CNT_SUP_RX]++;
+      else if (mac != own_mac) counters[CNT_SUP_RX]++;
     }
   }
   if (mac == own_mac) return;
+
+  int set = set_of(mac);
+  for (int way = 0; way < WAYS; way++)
+    if (table[WAYS * set + way].valid && table[WAYS * set + way].maybe) dont_care = 1;
 
   long long stamp_lo = tick_count(time_ps - TICK_SLACK_PS);
   long long stamp_hi = tick_count(time_ps + LEARN_SPAN_PS + TICK_SLACK_PS);
   int index;
   entry_t *entry = lookup(mac, &index);
+  if (entry != NULL && maybe) {
+    dont_care = 1;
+    return;
+  }
   if (entry == NULL) {
-    int set = set_of(mac);
     for (int way = 0; way < WAYS && entry == NULL; way++)
       if (!table[WAYS * set + way].valid) entry = &table[WAYS * set + way];
     if (entry == NULL) {
-      count_event(CNT_TABLE_FULL);
+      if (maybe) count_maybe(CNT_TABLE_FULL);
+      else count_event(CNT_TABLE_FULL);
       return;
     }
     memset(entry, 0, sizeof *entry);
     entry->valid = 1;
+    entry->maybe = maybe;
     entry->mac = mac;
     entry->type = type;
-    count_event(CNT_NODE_ADDED);
+    if (maybe) count_maybe(CNT_NODE_ADDED);
+    else count_event(CNT_NODE_ADDED);
   } else if (replace) {
     entry->type = type;
   }
@@ -443,7 +463,10 @@ int bnt_model_sup_counter(unsigned addr, uint32_t *value, uint32_t *extra) {
   *extra = 0;
   if (addr == REG_NODE_COUNT) {
     uint32_t count = 0;
-    for (int i = 0; i < ENTRIES; i++) count += (uint32_t)table[i].valid;
+    for (int i = 0; i < ENTRIES; i++) {
+      if (table[i].valid && table[i].maybe) (*extra)++;
+      else count += (uint32_t)table[i].valid;
+    }
     *value = dont_care ? 0xFFFFFFFFu : count;
     return 1;
   }
@@ -600,7 +623,7 @@ int bnt_model_nt_check(int by_mac, int index, long long mac, long long time_ps, 
   int may_go = 1;
   for (int path = 0; path < 2; path++)
     if (entry->seen[path] && now_lo - entry->stamp_hi[path] <= (long long)node_forget) may_go = 0;
-  if (!result_found && may_go) return 0;
+  if (!result_found && (may_go || entry->maybe)) return 0;
 
   int ok = result_found && result_index == expected_index && ((status >> 16) & 3) == entry->type &&
            (uint32_t)mac_lo == (uint32_t)entry->mac && (uint32_t)mac_hi == (uint32_t)(entry->mac >> 32) &&
