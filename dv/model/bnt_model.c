@@ -789,6 +789,31 @@ static unsigned own_unwrap(unsigned seq) {
   return number;
 }
 
+// Adds a number taken by a generated frame. Returns 0 if it was known.
+static int local_insert(unsigned number) {
+  int at = local_count;
+  while (at > 0 && local_numbers[at - 1] >= number) at--;
+  if (at < local_count && local_numbers[at] == number) return 0;
+  if (local_count == LOCAL_MAX) {
+    say("more than %d generated frames with own sequence numbers", LOCAL_MAX);
+    return 0;
+  }
+  memmove(&local_numbers[at + 1], &local_numbers[at], sizeof(unsigned) * (size_t)(local_count - at));
+  local_numbers[at] = number;
+  local_count++;
+  return 1;
+}
+
+static void local_erase(unsigned number) {
+  for (int at = 0; at < local_count; at++) {
+    if (local_numbers[at] != number) continue;
+    memmove(&local_numbers[at], &local_numbers[at + 1],
+            sizeof(unsigned) * (size_t)(local_count - at - 1));
+    local_count--;
+    return;
+  }
+}
+
 // Records the number of a generated frame seen on a ring port. Returns 1 if it was new, and -1
 // if the frame goes to one port only and an earlier frame carried its number.
 static int local_number_seen(const uint8_t *bytes, int len, int one_port) {
@@ -809,16 +834,7 @@ static int local_number_seen(const uint8_t *bytes, int len, int one_port) {
     return -1;
   }
   own_used[number & 0xFFFF] = number + 1;
-  int at = local_count;
-  while (at > 0 && local_numbers[at - 1] >= number) at--;
-  if (at < local_count && local_numbers[at] == number) return 0;
-  if (local_count == LOCAL_MAX) {
-    say("more than %d generated frames with own sequence numbers", LOCAL_MAX);
-    return 0;
-  }
-  memmove(&local_numbers[at + 1], &local_numbers[at], sizeof(unsigned) * (size_t)(local_count - at));
-  local_numbers[at] = number;
-  local_count++;
+  if (!local_insert(number)) return 0;
   if (verbose) printf("bnt_model: generated frame took own sequence number %u\n", number & 0xFFFF);
   return 1;
 }
@@ -1541,7 +1557,9 @@ void bnt_model_link(int port, int up) {
 }
 
 void bnt_model_tx_reset(int port, int in_reset) {
-  if (port >= 0 && port < 2) tx_reset[port] = in_reset;
+  if (port < 0 || port >= 2) return;
+  if (in_reset && !tx_reset[port]) bnt_model_ptp_tx_reset(port);
+  tx_reset[port] = in_reset;
 }
 
 void bnt_model_byte_clear(void) { staged_len = 0; }
@@ -1647,9 +1665,39 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
   return 0;
 }
 
+// A Follow_Up that a transmit reset dropped took an own number that never shows on a ring port.
+// While such numbers may be missing, an injection whose number lies above its prediction by no
+// more than that settles the numbers it skipped as taken by the dropped Follow_Ups.
+#define GAP_MAX 16
+
+static int own_gap_matches(expect_t *item, int port, int bad, int in_port, int cls) {
+  int open = bnt_model_ptp_fu_open();
+  if (item->own_at < 0 || open <= 0 || staged_len < item->own_at + 2) return 0;
+  unsigned seen = own_unwrap((unsigned)(staged[item->own_at] << 8) | staged[item->own_at + 1]);
+  unsigned lost[GAP_MAX];
+  int count = 0;
+  while (count < open && count < GAP_MAX) {
+    unsigned number = own_number(item->own_rank);
+    if ((int)(seen - number) <= 0) break;
+    if (!local_insert(number)) break;
+    lost[count++] = number;
+  }
+  if (count > 0 && frame_matches(item, port, staged_len, bad, in_port, cls)) {
+    if (verbose)
+      printf("bnt_model: own sequence numbers %u to %u were taken by dropped Follow_Ups\n",
+             lost[0] & 0xFFFF, lost[count - 1] & 0xFFFF);
+    bnt_model_ptp_fu_lost(count);
+    return 1;
+  }
+  while (count > 0) local_erase(lost[--count]);
+  own_refresh(item);
+  return 0;
+}
+
 // Matches the staged frame against the entries each queue offers: its head, and behind optional
-// heads the next entry as well. Returns 1 on a match.
-static int try_match(int port, int bad, int in_port, int cls) {
+// heads the next entry as well. Returns 1 on a match. The gap pass allows for own numbers lost
+// to a transmit reset.
+static int try_match_pass(int port, int bad, int in_port, int cls, int gap) {
   expect_list_t *list = &expects[port];
   int blocked[64];
   memset(blocked, 0, sizeof blocked);
@@ -1657,7 +1705,8 @@ static int try_match(int port, int bad, int in_port, int cls) {
     expect_t *item = &list->items[i];
     int queue = item->queue & 63;
     if (blocked[queue]) continue;
-    if (frame_matches(item, port, staged_len, bad, in_port, cls)) {
+    if (gap ? own_gap_matches(item, port, bad, in_port, cls)
+            : frame_matches(item, port, staged_len, bad, in_port, cls)) {
       // Earlier optional entries of this queue were skipped: they were dropped.
       for (int j = i - 1; j >= 0; j--) {
         if ((list->items[j].queue & 63) != queue) continue;
@@ -1680,6 +1729,10 @@ static int try_match(int port, int bad, int in_port, int cls) {
     if (!item->optional && !item->lossy) blocked[queue] = 1;
   }
   return 0;
+}
+
+static int try_match(int port, int bad, int in_port, int cls) {
+  return try_match_pass(port, bad, in_port, cls, 0) || try_match_pass(port, bad, in_port, cls, 1);
 }
 
 static void describe_mismatch(int port, int len, int bad, int in_port, int cls) {

@@ -146,6 +146,8 @@ typedef struct {
   int two_step;     // responder: step mode of the port when the Req arrived
   long long since_ps;
   int optional;     // may or may not come
+  int cut;          // Follow_Up of a Sync cut short: contents not predicted
+  int tx_reset;     // a transmit reset of its port may have dropped it
 } expect_t;
 
 /* REQUESTER EXCHANGES */
@@ -197,6 +199,8 @@ static long long pdelay_samples[RING_PORTS];
 static long long pdelay_lost[RING_PORTS];
 static long long fu_count;
 static long long cut_count;
+static int fu_open;        // Follow_Ups a transmit reset may have dropped, still unsettled
+static long long fu_lost;  // Follow_Ups written and then dropped by a transmit reset
 
 /* HELPERS */
 static void report(const char *format, ...) {
@@ -411,6 +415,8 @@ static void checker_clear(void) {
   memset(link_delay, 0, sizeof link_delay);
   memset(link_valid, 0, sizeof link_valid);
   memset(req_seq_valid, 0, sizeof req_seq_valid);
+  fu_open = 0;
+  fu_lost = 0;
 }
 
 void bnt_model_ptp_reset(void) {
@@ -539,6 +545,39 @@ unsigned bnt_model_ptp_free_bits(int offset) {
   if (offset >= 8 && offset < 16) return 0xFF;
   if (offset >= 34 && offset < 44) return 0xFF;
   return 0;
+}
+
+/* TRANSMIT RESET */
+// A Follow_Up owed on a port whose transmit side is reset may be written and then dropped. It
+// still counts GEN_FRAMES and takes an own sequence number, which the main model finds as a gap.
+int bnt_model_ptp_tx_reset(int port) {
+  int marked = 0;
+  for (int i = 0; i < EXPECT_MAX; i++) {
+    expect_t *item = &expects[i];
+    if (!item->used || item->kind != EXP_FOLLOW_UP || item->port != port || item->tx_reset)
+      continue;
+    item->optional = 1;
+    item->tx_reset = 1;
+    marked++;
+  }
+  fu_open += marked;
+  return marked;
+}
+
+int bnt_model_ptp_fu_open(void) { return fu_open; }
+
+// Settles the oldest Follow_Ups that a transmit reset may have dropped as dropped
+void bnt_model_ptp_fu_lost(int count) {
+  for (; count > 0; count--) {
+    expect_t *oldest = NULL;
+    for (int i = 0; i < EXPECT_MAX; i++)
+      if (expects[i].used && expects[i].tx_reset &&
+          (oldest == NULL || expects[i].since_ps < oldest->since_ps))
+        oldest = &expects[i];
+    if (oldest) oldest->used = 0;
+    fu_lost++;
+    fu_open--;
+  }
 }
 
 /* PIN RECORDS */
@@ -808,6 +847,7 @@ static int check_forwarded(int port, const view_t *view, long long out_ps, int i
     expect_t *item = expect_add(EXP_FOLLOW_UP, port);
     if (item) {
       item->optional = 1;
+      item->cut = 1;
       item->in_port = record->port;
       item->domain = view->domain;
       memcpy(item->src, view->src, 10);
@@ -1046,8 +1086,9 @@ static int check_generated(int port, const uint8_t *bytes, int len, const view_t
     return errors + 1;
   }
   item->used = 0;
+  if (item->tx_reset) fu_open--;
 
-  if (kind == EXP_FOLLOW_UP && item->optional) return errors;
+  if (kind == EXP_FOLLOW_UP && item->cut) return errors;
   if (kind == EXP_FOLLOW_UP) {
     fu_count++;
     if (memcmp(view->ts, item->ts, 10) != 0) {
@@ -1195,5 +1236,6 @@ long long bnt_ptp_counter(int k) {
   pdelay_expire(now_ps);
   if (k == CNT_REPORT_CANCEL) return -1;
   if (k < 0 || k >= PTP_COUNTERS) return -1;
+  if (k == CNT_GEN_FRAMES) return fu_open > 0 ? -1 : counters[k] + fu_lost;
   return counters[k];
 }

@@ -16,6 +16,9 @@ int bnt_model_ptp_claim(int port, const uint8_t *bytes, int len);
 #define BNT_MODEL_CLAIM_ONE_PORT 2
 int bnt_model_ptp_event_offset(const uint8_t *bytes, int len);
 unsigned bnt_model_ptp_free_bits(int offset);
+int bnt_model_ptp_tx_reset(int port);
+int bnt_model_ptp_fu_open(void);
+void bnt_model_ptp_fu_lost(int count);
 
 // Provided by the main model: runs the forwarding rules for a released two-step Sync
 void bnt_model_release(int port, const uint8_t *bytes, int len, long long time_ps, int flags);
