@@ -792,7 +792,11 @@ six port pairs at 1000 or 100 Mb/s, or leaves the target.
      - tb_node
      - transmit reset of a two-step port B with Syncs queued and a Pdelay
        exchange owed: nothing hangs, and the following Syncs, Follow_Ups
-       and Pdelay exchanges are right
+       and Pdelay exchanges are right. A Follow_Up owed on B at the reset
+       may be written and then dropped. It still takes an own sequence
+       number, which the model finds as a gap in the numbers of the next
+       injections, and GEN_FRAMES is not compared while such a Follow_Up
+       is unsettled
    * - ``ptp_tuser_time``
      - tb_node
      - ``m_tuser_t`` ingress time of every delivery against the time of day
@@ -817,8 +821,13 @@ the aging with PATH_FORGET and NODE_FORGET. Every ``tb_node`` test compares
 the LRE counters, the node counters, NODE_COUNT and PROXY_COUNT with the
 model at its end. Where two copies of one frame race into the duplicate
 table, or a lossy frame may be dropped at admission before its test, the
-model accepts a range for LRE_UNIQUE, LRE_DUPLICATE and LRE_MULTI. The ring
-and QuadBox tops have no model per node, so each of their tests ends with
+model accepts a range for LRE_UNIQUE, LRE_DUPLICATE and LRE_MULTI. A ring
+frame that a reset may cut may be truncated and then not learned, so a node
+that only such a frame would add is optional in the model, which accepts a
+range for NODE_ADDED and NODE_COUNT. Any later frame of the same set, or such
+a frame for a node already known, turns the node table checks off for the
+rest of the test, because the ways and counts of that set are then open.
+The ring and QuadBox tops have no model per node, so each of their tests ends with
 checks that need none: LRE_ERRORS equals the sum of the six ordered error
 counters, the frames counted by their duplicate test are at most the frames
 received, and NODE_COUNT equals NODE_ADDED less NODE_REMOVED.
