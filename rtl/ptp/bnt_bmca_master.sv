@@ -59,6 +59,8 @@ module bnt_bmca_master
   interval_t       announce_left_r;
   interval_t       sync_interval_r;
   interval_t       announce_interval_r;
+  logic            sync_changed_r;
+  logic            announce_changed_r;
   interval_t       sync_reload;
   interval_t       announce_reload;
   logic            sync_tick;
@@ -66,11 +68,13 @@ module bnt_bmca_master
   logic      [7:0] sync_log_r;
   logic      [7:0] announce_log_r;
 
-  assign sync_reload = (i_sync_interval_us == '0) ? '0 : i_sync_interval_us - interval_t'(1);
-  assign announce_reload = (i_announce_interval_us == '0) ? '0
-      : i_announce_interval_us - interval_t'(1);
-  assign sync_tick = i_us_tick && i_sync_interval_us != '0 && sync_left_r == '0;
-  assign announce_tick = i_us_tick && i_announce_interval_us != '0 && announce_left_r == '0;
+  // The countdowns work from registered copies of the interval registers, so a new
+  // interval is loaded one cycle after the copy has taken it.
+  assign sync_reload = (sync_interval_r == '0) ? '0 : sync_interval_r - interval_t'(1);
+  assign announce_reload = (announce_interval_r == '0) ? '0
+      : announce_interval_r - interval_t'(1);
+  assign sync_tick = i_us_tick && sync_interval_r != '0 && sync_left_r == '0;
+  assign announce_tick = i_us_tick && announce_interval_r != '0 && announce_left_r == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -78,17 +82,21 @@ module bnt_bmca_master
       announce_left_r     <= '0;
       sync_interval_r     <= '0;
       announce_interval_r <= '0;
+      sync_changed_r      <= 1'b0;
+      announce_changed_r  <= 1'b0;
     end else begin
       sync_interval_r     <= i_sync_interval_us;
       announce_interval_r <= i_announce_interval_us;
+      sync_changed_r      <= i_sync_interval_us != sync_interval_r;
+      announce_changed_r  <= i_announce_interval_us != announce_interval_r;
 
-      if (i_sync_interval_us != sync_interval_r) begin
+      if (sync_changed_r) begin
         sync_left_r <= sync_reload;
       end else if (i_us_tick) begin
         sync_left_r <= (sync_left_r == '0) ? sync_reload : sync_left_r - interval_t'(1);
       end
 
-      if (i_announce_interval_us != announce_interval_r) begin
+      if (announce_changed_r) begin
         announce_left_r <= announce_reload;
       end else if (i_us_tick) begin
         announce_left_r <= (announce_left_r == '0) ? announce_reload
