@@ -61,9 +61,9 @@ formal:
 	sby -f -d $(BUILD)/formal/dup_cover dv/formal/dup/fv_dup_once.sby cover
 
 # ---------------------------------------------------------------------------
-# EQUIVALENT MUTANTS (outside CI: about 30 minutes)
+# EQUIVALENT MUTANTS (outside CI: about 40 minutes)
 # ---------------------------------------------------------------------------
-EQUIV_MUTANTS := M17 M22 M30 M33 M36 M42 M44
+EQUIV_MUTANTS := M17 M22 M30 M33 M36 M42 M44 M49 M54
 
 equiv:
 	@set -e; for mutant in $(EQUIV_MUTANTS); do \

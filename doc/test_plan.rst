@@ -251,7 +251,7 @@ CI targets
        from ``dv/mutants/exempt.tsv``
    * - equiv
      - outside CI
-     - the eqy proofs of the seven equivalent survivors (about 30 minutes)
+     - the eqy proofs of the nine equivalent survivors (about 40 minutes)
 
 Tests
 =====
