@@ -123,8 +123,7 @@ Clocks and resets
 Each domain has its own active-low reset, synchronous to its own clock. A
 reset takes effect at the first rising edge of its clock at which it is
 sampled low, and one cycle low is enough. Every crossing goes through one of
-the wrappers ``bnt_sync_bit``, ``bnt_sync_pulse``, ``bnt_sync_bus`` and
-``bnt_cdc_fifo``. Each toggle and FIFO crossing has a two-sided reset
+the wrappers ``bnt_sync_bit``, ``bnt_sync_pulse`` and ``bnt_cdc_fifo``. Each toggle and FIFO crossing has a two-sided reset
 handshake. While either side is in reset, both sides clear their pointers
 and toggle levels, hold their interfaces and report the crossing inactive.
 They resume only after both sides have seen the other leave reset. A unit

@@ -6,7 +6,6 @@ rtl/fwd/bnt_fwd_pkg.sv
 rtl/common/bnt_fifo.sv
 rtl/common/bnt_sync_bit.sv
 rtl/common/bnt_sync_pulse.sv
-rtl/common/bnt_sync_bus.sv
 rtl/common/bnt_cdc_fifo.sv
 rtl/common/bnt_ram_sp.sv
 rtl/time/bnt_time_base.sv

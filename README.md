@@ -12,9 +12,10 @@ a sampling pulse.
  GMII/MII A -> rx_mac A =CDC=> rx_parser A -+              +-> tx_path A =CDC=> tx_mac A -> GMII/MII A
  GMII/MII B -> rx_mac B =CDC=> rx_parser B -+              +-> tx_path B =CDC=> tx_mac B -> GMII/MII B
  AXIS in  C -> axis_rx -----> rx_parser C -+-> fwd -> bqm -+-> tx_path C -----> axis_tx -> AXIS out C
- frame_gen (Sync, Follow_Up, Announce, Pdelay) -+  |  ^           | egress reports, cf patch
-                                                  dup proxy       v
+ frame_gen (Sync, Follow_Up, Announce, -+  |  ^           | egress reports, cf patch
+   Pdelay, supervision)                 dup proxy         v
  time_base <- servo <- tc / pdelay / bmca <- parsed PTP records, egress reports
+ sup <- A, B word streams and notes -> node_table;  sup -> frame_gen
  pulse_gen -> 1PPS, sampling pulse;  regs (AXI4-Lite), counters, interrupts
 ```
 
@@ -56,10 +57,18 @@ What is built and tested now:
   holdover.
 - Time base with residence counter and time of day, step, slew, 1PPS and
   sampling pulse re-aimed after a step.
+- Supervision frames of the node itself and, in the RedBox modes, of every
+  proxied node, sent at the LifeCheck interval with the IEC 62439-3 TLVs.
+- A 256-entry node table in single-port RAM, four ways of 64 hashed sets,
+  learned from supervision frames and ordinary tagged traffic, with per-path
+  frame counts, path and node aging, and reads by index and by MAC.
+- The LRE counters of IEC 62439-3 (errors, unique, duplicate and multiple
+  per port, beside the transmit, receive, wrong-LAN and own-frame counters),
+  node table counters, and 24 interrupt sources with status, enable and
+  write-one-to-clear.
+- A reserve of 16 cells of PORT_CELL_LIMIT for priority 7, so PTP and
+  supervision copies are not tail dropped behind best-effort copies.
 - Two-sided reset handshakes on every clock-domain crossing.
-
-Supervision frames, the node table, the LRE counters and the full interrupt
-map are specified in part and not built yet (see Known issues).
 
 ## Documents
 
