@@ -1,1 +1,2 @@
 dv/bqm/tb_bqm.sv
+-f dv/formal/bind/bqm.f

@@ -1,1 +1,2 @@
 dv/dup/tb_dup.sv
+-f dv/formal/bind/dup.f

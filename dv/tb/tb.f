@@ -17,3 +17,4 @@ dv/tb/tb_quad_link.sv
 dv/tb/tb_quad.sv
 dv/tb/tb_clock_probe.sv
 dv/model/bnt_model_ptp.c
+-f dv/formal/bind/node.f

@@ -1,0 +1,1 @@
+dv/formal/bind/bnt_fifo_order_check.sv

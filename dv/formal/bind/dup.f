@@ -1,0 +1,1 @@
+dv/formal/bind/bnt_dup_once_check.sv
