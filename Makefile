@@ -53,12 +53,35 @@ $(BUILD)/murphi/%.ok: dv/murphi/%.m
 	@touch $@
 
 # ---------------------------------------------------------------------------
-# FORMAL (outside CI: the bounded check takes about six minutes)
+# FORMAL (outside CI)
 # ---------------------------------------------------------------------------
+# name:sby file under dv/formal:task. A run passes only on a PASS status, so a
+# failed, undecided or broken proof and an unreached cover all fail.
+FORMAL_RUNS := dup_once:dup/fv_dup_once:bmc dup_cover:dup/fv_dup_once:cover \
+               own_frame:own/fv_own_frame:prove own_cover:own/fv_own_frame:cover \
+               fifo_mem:fifo/fv_fifo:mem fifo_reg:fifo/fv_fifo:reg fifo_cover:fifo/fv_fifo:cover
+FORMAL_NAMES := $(foreach run,$(FORMAL_RUNS),$(firstword $(subst :, ,$(run))))
+
 formal:
-	@mkdir -p $(BUILD)/formal
-	sby -f -d $(BUILD)/formal/dup_once dv/formal/dup/fv_dup_once.sby bmc
-	sby -f -d $(BUILD)/formal/dup_cover dv/formal/dup/fv_dup_once.sby cover
+	@rm -rf $(BUILD)/formal; mkdir -p $(BUILD)/formal
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_NAMES)); \
+	pass=0; fail=0; for name in $(FORMAL_NAMES); do \
+	  if grep -q "^PASS " $(BUILD)/formal/$$name.result 2>/dev/null; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); fi; \
+	done; \
+	echo "formal wall time $$(( $$(date +%s) - start )) s on $$(nproc) cores"; \
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+formal-%: force
+	@set -- $$(echo "$(FORMAL_RUNS)" | tr ' ' '\n' | awk -F: -v n=$* '$$1 == n {print $$2, $$3}'); \
+	test -n "$$1" || { echo "no formal run $*"; exit 1; }; \
+	out=$(abspath $(BUILD))/formal; mkdir -p $$out; begin=$$(date +%s); \
+	if (cd dv/formal/$$(dirname $$1) && sby -f -d $$out/$* $$(basename $$1).sby $$2) \
+	     > $$out/$*.log 2>&1 && grep -q "^PASS" $$out/$*/status; \
+	then status=PASS; else status=FAIL; fi; \
+	echo "$$status $* $$(( $$(date +%s) - begin )) s" | tee $$out/$*.result; \
+	test $$status = PASS
 
 # ---------------------------------------------------------------------------
 # EQUIVALENT MUTANTS (outside CI: about 30 minutes)
