@@ -298,7 +298,14 @@ test-and-clear of that bit was answered in between.
 
 The proof is bounded. ABC PDR was still at frame 9 after 25 minutes and was
 stopped, and k-induction with smtbmc at depth 12 failed its induction step
-from an unreachable state, so neither task is kept.
+from an unreachable state, so neither task is kept. A later attempt gave
+the harness lemmas that tie the table, every pipeline stage, the bypass
+and the response tags to one another. With them, k-induction of depth 2
+(Bitwuzla, and Yices with two or four sets per way) and of depth 1 (Boolector
+with two keys and two sets per way) was still undecided after 10 to 25
+minutes, and PDR with two sets per way and keys cut to four free bits was
+at frame 10 after 20 minutes. These runs shared the machine with other
+jobs. None of them is kept, and ``make formal`` runs the bounded task.
 
 With the bypass removed, ``bmc`` fails at cycle 13. The same property runs in
 simulation as ``a_one_win_per_window`` in ``tb_dup``, on a fixed key and

@@ -105,7 +105,40 @@ duplicate invariant as ``a_one_win_per_window``. ``tb_ring`` and
 ``tb_quad`` check in their scoreboards that no HSR frame leaves a ring port
 twice for one source and sequence number, and ``tb_quad`` also checks the
 second invariant (no node forwards its own frame). AXI4-Lite rules on all
-five channels and a property for the second invariant are planned.
+five channels are planned.
+
+The properties of the formal proofs also run in simulation, as checkers
+bound in from ``dv/formal/bind``. The file lists of ``tb_node`` (and so
+``tb_ring`` and ``tb_quad``), ``tb_bqm`` and ``tb_dup`` take them in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+     - Assertions
+     - Runs in
+   * - ``bnt_fwd_own_check``
+     - ``bnt_fwd``
+     - ``a_own_not_to_ring``: no reservation for A or B carries the handle
+       of a frame from A or B whose SA was the own MAC, or in HSR-SAN an
+       entry of the proxy node table, at its header decision
+     - node tops
+   * - ``bnt_fifo_order_check``
+     - every ``bnt_fifo``
+     - ``a_count_matches``, ``a_flags_match``, ``a_head_in_order``
+       against a reference queue
+     - node tops, ``tb_bqm``
+   * - ``bnt_dup_once_check``
+     - ``bnt_dup``
+     - ``a_win_once``: a followed key wins each bit at most once until a
+       clear of that bit, an age tick, a change of the forget time, a flush
+       or an eviction
+     - node tops, ``tb_dup``
+
+The duplicate checker follows one key at a time and lets it go at any
+event that can end an entry without a clear, so it never flags an allowed
+second win, and it can miss a wrong one that falls after such an event.
 
 Sequences do not use ``or``, ``within`` or ``[->N]``, which Verilator does
 not check.
@@ -148,20 +181,90 @@ then says what it leaves out. Each counterexample becomes a directed test.
 Formal proofs
 -------------
 
-``fv_dup_once``
-  SymbiYosys checks ``bnt_dup`` alone with 4 sets per way and full-width
-  keys. The requests use at most four keys, and the age clock is stopped
-  with a forget time other than zero, so every run stays inside the table
-  window. For one key and one bit, both chosen freely, a test-and-set
-  finds the bit clear at most once unless a test-and-clear of that bit was
-  answered in between. The proof is bounded at depth 24 (reset, the flush
-  and about nine requests), and a cover task reaches a second win after a
-  clear. It runs with ``make formal`` outside CI. The same property runs
-  in simulation as ``a_one_win_per_window``.
+SymbiYosys runs every proof and cover task with ``make formal``, outside
+CI. A task passes only on a pass status, so a failed or undecided proof,
+an unreached cover point or a tool error fails the target, which reports
+each task's time and the wall time of the whole run. The harnesses are in
+``dv/formal``, and each ``.sby`` file states the assumptions of its harness
+in its comments. The front end takes immediate assertions and assumptions
+only, so every property is written that way, and its concurrent form runs
+in simulation (see Assertions).
 
-``fv_no_own_forward`` (planned)
-  No frame whose SA equals the own MAC is granted a ring port. This
-  invariant has no proof yet.
+.. list-table::
+   :header-rows: 1
+
+   * - Harness
+     - Unit and size
+     - Property
+     - Proof
+   * - ``fv_own_frame``
+     - ``bnt_fwd`` whole, as built
+     - no frame of the node's own or of a proxied source is reserved for
+       a ring port
+     - unbounded, k-induction of depth 2
+   * - ``fv_fifo``
+     - ``bnt_fifo``, four entries of two bits, both head options
+     - every accepted word leaves once and in order, and the count and
+       flags follow the words held
+     - unbounded, PDR
+   * - ``fv_dup_once``
+     - ``bnt_dup``, four sets per way, full-width keys
+     - a key wins a bit at most once inside the table window without a
+       clear between
+     - bounded at 24 cycles
+
+Every harness also has a cover task that reaches the case the property is
+about, so no proof passes because its assumptions left nothing to check.
+
+``fv_own_frame``
+  The engine runs with the reboot hold cut to two cycles and every other
+  parameter as built. A frame is own when its SA equals ``OWN_MAC`` or, in
+  HSR-SAN, is held by the proxy node table at its header decision. The
+  harness marks each frame of A and B in the top bit of its handle and
+  assumes that the mark equals that condition at the decision, so the mark
+  travels with every copy. It asserts that no reservation for A or B
+  carries a marked handle. An enqueue needs a reservation, so no own frame
+  is enqueued to a ring port either. The assumptions are these:
+
+  - Reset is held in the first cycle only.
+  - Each ingress port takes write starts, header records and end records
+    in frame order, with at most four frames open and each record naming
+    its own port (the contract of the engine's own assertions).
+  - Frames of C and of the generator carry no mark. Handles are otherwise
+    free.
+  - The queue manager answers each reservation in the next cycle, with any
+    result.
+  - The duplicate table answers with any bits, in request order, with at
+    most eight requests in flight. Its flush busy flag is free.
+  - The clock holds one parked Sync at a time and gives back the work item
+    it took, whole or with every copy cleared.
+  - No cut-through end is reported for C. Configuration, link state and
+    every other input are free, and mode changes may come at any time.
+
+  Lemmas in the harness tie every place a copy can wait in (the contexts,
+  the cut-through and end registers of each port, the park register, the
+  clock model, the issue and reservation stages and the hold slots) to the
+  marks, and the pointers and counts of the ports and the result queue to
+  one another. Each lemma is proved with the property. The cover task
+  reaches a forwarded reservation from A and from B, an own frame decided
+  on A, a proxied frame decided on B in HSR-SAN and a commit. With the
+  proxy term taken out of the own-frame rule, a bounded run of the harness
+  fails at cycle 13.
+
+``fv_fifo``
+  One word, pushed at a free moment with a free value, is followed to the
+  head. The users keep to the FIFO's contract of no push into a full FIFO
+  without a pop and no pop from an empty one. A clear may come at any time.
+
+``fv_dup_once``
+  ``bnt_dup`` runs alone. The requests use at most four keys, chosen freely
+  in the first cycle, and the age clock is stopped with a forget time other
+  than zero, so every run stays inside the table window. For one key and
+  one bit, both chosen freely, a test-and-set finds the bit clear at most
+  once unless a test-and-clear of that bit was answered in between. The
+  proof is bounded at 24 cycles (reset, the flush and about nine requests),
+  and a cover task reaches a second win after a clear. Duplicate-discard
+  models gives the engines that were tried for an unbounded proof.
 
 Coverage
 --------
@@ -241,7 +344,8 @@ CI targets
      - the two Murphi models
    * - formal
      - outside CI
-     - ``fv_dup_once`` (about six minutes)
+     - ``fv_own_frame``, ``fv_fifo`` and ``fv_dup_once``, with their cover
+       tasks
    * - coverage
      - planned
      - line, branch and cover points (once every unit runs at the top)

@@ -87,7 +87,7 @@ make lint elab test mutants
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each planted in a copy and run against its test |
 | `make equiv` | the equivalence proofs of the surviving mutants, outside CI |
 | `make model` | the two Murphi models (needs the `rumur` package), outside CI |
-| `make formal` | the bounded proof of the duplicate table, outside CI |
+| `make formal` | the SymbiYosys proofs and cover tasks of `dv/formal` (own frames, FIFO order, duplicate table), outside CI |
 | `make synth` | full-node synthesis at the slow corner, outside CI |
 | `make pnr` | layout and equivalence of the duplicate table and the buffer, outside CI |
 
