@@ -618,7 +618,9 @@ Requests
   receive crossing. The requests of two copies of one frame whose ends
   reach the pins of A and B within 16 core cycles (about 42 ns) of each
   other can therefore reach the table in either order, and either copy
-  can be the one delivered.
+  can be the one delivered. The same holds for the header-decision tests
+  of two cut-through copies whose decision words reach the pins within 16
+  core cycles of each other.
 
 Allocation
   A test-and-set with a non-empty mask that misses allocates in the
@@ -697,10 +699,32 @@ Admission and limits
   transit or local.
 - PORT_CELL_LIMIT (192 after reset) limits the cells held by the
   store-and-forward copies queued to one egress port. A cell shared by
-  copies to two ports counts for each.
+  copies to two ports counts for each. A copy is charged its length rounded
+  up to whole cells from its reservation until it has been read.
 - A copy refused by a limit is not made and counts TX_TAIL_DROP of its
   egress port. A limit lowered below the present occupancy drops nothing
   already queued and refuses new copies until the occupancy falls below it.
+
+The last 16 cells of PORT_CELL_LIMIT (one maximum frame,
+``PRIO7_RESERVE_CELLS``) are a reserve for priority 7, that is PTP
+messages, generated Follow_Ups, Pdelay and supervision frames. A
+store-and-forward copy of priority 0 to 6 is refused when the cells of its
+port would exceed PORT_CELL_LIMIT minus the reserve, while a copy of
+priority 7 may fill the port up to PORT_CELL_LIMIT. Without the reserve,
+best-effort copies could fill a port and have a Follow_Up tail dropped,
+which leaves its two-step Sync of no use downstream.
+
+- Cells held by priority 7 count against the lower priorities as well.
+  Priorities 0 to 6 together never hold more than PORT_CELL_LIMIT minus 16
+  cells, so priority 7 always finds room for 16 cells less those it holds
+  itself.
+- A PORT_CELL_LIMIT of 16 or less leaves priorities 0 to 6 no room, and
+  every store-and-forward copy of theirs is refused. Priority 7 keeps the
+  whole limit.
+- A cut-through copy holds no cells, so the reserve never refuses it.
+- QUEUE_FRAME_LIMIT applies to every queue alike and has no reserve.
+- The limit of priorities 0 to 6 is registered, so a write of
+  PORT_CELL_LIMIT reaches it one core cycle after it reaches priority 7.
 
 Cut-through reads and stall timeout
 -----------------------------------
@@ -1692,7 +1716,10 @@ Supervision frames are forwarded and delivered by the ordinary rules, at
 priority 7. Beside that, ``bnt_sup`` sends the node's own supervision
 frames and feeds the node table from received frames. Both run on the node
 tick, which is NODE_TICK core cycles long (1 ms after reset). NODE_TICK 0
-stops the tick, and any other value must be at least 1,024.
+stops the tick, and any other value must be at least 1,024. A new value takes
+effect at once. The next tick comes NODE_TICK cycles after the previous one
+(or after the core reset), or within two cycles of the write when that many
+cycles have already passed.
 
 Sending
 ~~~~~~~
@@ -1858,7 +1885,14 @@ port A, B and C.
 
 LRE_UNIQUE, LRE_DUPLICATE and LRE_MULTI count each frame once, when the
 response to its first duplicate test returns, by the port it came from. A
-frame that takes no duplicate test counts in none of them.
+frame makes at most two tests. At its header decision it tests the forward
+bits of its cut-through copies, if it has any. At its end it tests the bits
+of its delivery and of its store-and-forward copies together, in one request.
+The first of these that asks for any bit counts. A frame that takes no
+duplicate test counts in none of them, and neither do interlink frames that
+take the own sequence number (their request sets all three bits and tests
+nothing), local frames, the second test of a copy parked by the hold rule,
+and the requests that clear a forward bit after a bad cut-through copy.
 
 - LRE_UNIQUE: the key had no live entry, so this is the first copy.
 - LRE_DUPLICATE: the key had a live entry, and no forward bit that the test
@@ -1925,9 +1959,10 @@ never delivered and never enqueued store-and-forward.
    * - TX_TAIL_DROP
      - copies refused by a limit or dropped by a transmit reset
    * - TX_BAD
-     - copies whose frame ended bad and that were sent with an inverted
-       FCS and ``tx_er``, including cut-through copies ended by the stall
-       timeout (ring ports only)
+     - copies sent with an inverted FCS and ``tx_er`` for any cause other
+       than an underrun: a frame that ended bad, a cut-through copy ended
+       by the stall timeout, or a copy cut by a port disable (ring ports
+       only)
    * - DUP_FWD_DISCARD
      - forward copies suppressed by a set forwarded bit
    * - DUP_DELIV_DISCARD
@@ -2063,6 +2098,10 @@ Targets
      - nothing lost, every frame delivered to the interlink exactly once
    * - servo against a double-precision model (with the servo)
      - within 2 ns
+   * - time error of a locked slave against its grandmaster, with at most
+       three transparent clocks between them (see Budgets)
+     - time of day within plus or minus 30 ns, 1PPS and sampling pulse
+       within 30 ns plus one core cycle
 
 Budgets
 -------
@@ -2077,6 +2116,24 @@ PTP message is decided at word 3, which adds 64 ns (about 501 ns).
 The receive and transmit event synchronizers each add at most 1.3 ns after
 mean compensation, and timestamp quantization is below 0.1 ns, so the
 residence error is within 2.7 ns against the 6 ns target.
+
+A slave's time error comes from the correction of the Syncs on its path.
+Each transparent clock adds at most 6 ns of residence error (the target
+above) and the filtered link delay of its ingress link at most 2 ns. A ring
+of four nodes puts at most three transparent clocks between a grandmaster
+behind one node's interlink and another node, which gives 24 ns. The
+slave's own ingress timestamp adds 1.4 ns and the fixed-point loop at most
+2 ns against the exact loop, about 27 ns in all, so we set the bound at
+30 ns. A combined offset averages the errors of its paths and is never
+worse than the worst of them. A pulse rises at the first core clock edge
+at which the time of day has reached its instant, so it can be up to one
+cycle (2.6 ns) later than the time of day alone would give.
+
+The bound holds while LOCK is set, from 32 Sync intervals after it was set,
+and so not in holdover. It leaves out the grandmaster's own timestamp error
+and the uncorrected delay of any network without transparent clocks ahead of
+the first node. Those reach the offsets unchanged, so a test adds their
+largest value to the bound.
 
 At 1 Gb/s minimum-size frames arrive at 1.49 M/s per port, one per 258 core
 cycles. The duplicate table takes 192 M requests/s against at most about

@@ -42,8 +42,16 @@ Testbench tops
 
 ``tb_ring``
   A ring of four DANH nodes and, beside it, a pair of DANP nodes joined by
-  PRP LANs A and B, with a monitor on every link. HSR-PRP RedBoxes joining
-  the ring to the LANs and grandmaster models are planned.
+  PRP LANs A and B, with a monitor on every link. Grandmaster models can
+  sit behind the interlinks of nodes 0 and 4. HSR-PRP RedBoxes joining the
+  ring to the LANs are planned.
+
+``tb_clock_lan``
+  The PRP pair alone, built from the same node wrapper, with each LAN a
+  store-and-forward switch model that has no transparent clock. Grandmaster
+  models send straight into the switch ports towards each node, so a
+  grandmaster can sit on one LAN or on both. It is the small top for clock
+  tests that need many milliseconds, such as the Announce receipt timeout.
 
 ``tb_quad``
   Two HSR rings of four nodes joined by two QuadBoxes. Each ring holds one
@@ -76,8 +84,8 @@ Lines with ``+RANDOM_STATE`` start the design from a random two-state value
 before reset. Traffic on every port is written as pcap and decoded by
 tshark's HSR, PRP and PTP dissectors, which must report no malformed frame
 and a consistent HSR LSDU size, except for frames the test corrupted on
-purpose. Runs of the same testbenches in Verilator, for coverage, are
-planned.
+purpose. A chosen set of the same tests also runs in Verilator, for
+coverage (see Coverage).
 
 Assertions
 ----------
@@ -269,10 +277,40 @@ about, so no proof passes because its assumptions left nothing to check.
 Coverage
 --------
 
-Line and branch coverage will be measured in Verilator and must reach 90% of
-the RTL, with every exclusion given a reason beside it. The cover points
-below will be covergroups with plain crosses, read from Verilator's coverage
-data. Nothing is measured yet.
+Line and branch coverage is measured in Verilator and must reach 90% of the
+RTL, lines and branches each, with every exclusion given a reason beside it.
+``make coverage`` builds each testbench top that the tests of
+``dv/coverage/runs.list`` need with line and user coverage, runs those tests
+with their seeds and plusargs, merges the data and prints lines and
+branches per RTL file and in total. It fails when a build or a run fails,
+when a file with an ``always`` block has no coverage point, when an
+exclusion matches nothing, or when lines or branches are under 90%. Known tests and
+``+RANDOM_STATE`` lines are not run, because Verilator's random start also
+randomizes the testbench.
+
+A line counts as hit when every block that contains it was entered, so a
+line shared by a taken and an untaken block counts as missed. Each arm of
+an ``if``, ``case`` or ``?:`` is one branch. Points of the same source are
+merged across instances and testbenches. The exclusions are the rows of
+``dv/coverage/exclusions.tsv``, each with its reason. The annotated sources
+are written to ``build/coverage/annotate``.
+
+Verilator keeps the first of two non-blocking writes to one variable in one
+time step when they come from different statements of a suspended process,
+where the simulator keeps the last. A driver that clears a strobe and sets
+it again in the next call therefore writes it from one statement.
+
+The last ``make coverage`` run gave 2,847 of 3,046 lines (93.5%) and 1,659
+of 1,806 branches (91.9%) over 48 runs, and took 21 minutes with eight jobs
+on a shared machine. Two of its 50 runs failed on the LRE counters
+(``backpressure`` and ``twin_hold``, which fail the same way in the
+simulator), so the target failed. The files furthest below 90% are the
+servo loop and its multiplier, the BMCA comparison and decision, and the
+time base, because the servo and BMCA tests with long runs are not in the
+set.
+
+The cover points below are not written yet. ``make coverage`` lists every
+cover property and covergroup bin it finds in the build, hit or missed.
 
 Mutants
 -------
@@ -347,8 +385,9 @@ CI targets
      - ``fv_own_frame``, ``fv_fifo`` and ``fv_dup_once``, with their cover
        tasks
    * - coverage
-     - planned
-     - line, branch and cover points (once every unit runs at the top)
+     - outside CI
+     - line and branch coverage of the RTL in Verilator, and the cover
+       points found
    * - mutants
      - CI
      - the mutant table against its tests; equivalent and waived survivors
@@ -901,9 +940,78 @@ six port pairs at 1000 or 100 Mb/s, or leaves the target.
    * - ``pdelay_basic`` (planned)
      - tb_ring
      - link delay per port, filter, value held while responses are missing
-   * - ``sup_basic`` (planned)
+
+Supervision, node table and registers
+-------------------------------------
+
+The supervision part of the reference model predicts the node's own
+supervision frames byte for byte on A and B, each within a departure window
+around its round, and keeps a model of the node table: the set of each MAC,
+the lowest free way, the node types from the TLVs, the per-path counts and
+the aging with PATH_FORGET and NODE_FORGET. Every ``tb_node`` test compares
+the LRE counters, the node counters, NODE_COUNT and PROXY_COUNT with the
+model at its end. Where two copies of one frame race into the duplicate
+table, or a lossy frame may be dropped at admission before its test, the
+model accepts a range for LRE_UNIQUE, LRE_DUPLICATE and LRE_MULTI. The ring
+and QuadBox tops have no model per node, so each of their tests ends with
+checks that need none: LRE_ERRORS equals the sum of the six ordered error
+counters, the frames counted by their duplicate test are at most the frames
+received, and NODE_COUNT equals NODE_ADDED less NODE_REMOVED.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Test
+     - Top
+     - Checks
+   * - ``sup_unit``, ``_s7``, ``_rand``
+     - tb_sup
+     - supervision rounds in every mode with a proxy table model, body
+       bytes, SupSequenceNumber, generator backpressure, a core reset in a
+       round, TLV extraction from untagged, VLAN, HSR and VLAN with HSR
+       frames with valid and invalid TLVs on both ports at once
+   * - ``node_table_unit``, ``_s7``, ``_rand``
+     - tb_node_table
+     - learning on both paths, a full set, aging with path lost and node
+       removed, READ_INDEX and READ_MAC against a model of the table, a
+       command while BUSY, learns during the reset clear, ages past 2^16
+       ticks, random traffic against the model
+   * - ``sup_rx``
+     - tb_node
+     - received supervision frames in each mode with valid and invalid
+       TLVs and VDAN and RedBox types, entries read by index and by MAC
+   * - ``nt_full``
+     - tb_node
+     - one set filled by MACs of the same hash, NODE_TABLE_FULL and its
+       interrupt, a live node never evicted
+   * - ``nt_aging``
+     - tb_node
+     - NODE_TICK 1,024, path lost on one path, node removed, the events and
+       interrupts
+   * - ``sup_send_danh``, ``_danp``, ``_san``, ``_prp``
+     - tb_node
+     - the node's own supervision rounds in each mode, with proxy entries in
+       HSR-SAN and HSR-PRP
+   * - ``ring_node_table``
      - tb_ring
-     - supervision frames sent and read, node table counters
+     - every node's table holds the others with both paths alive, a cut of
+       ring link 1 loses exactly the paths that crossed it (A_PATH_LOST,
+       B_PATH_LOST and IRQ_STATUS.PATH_LOST), nodes that stop sending are
+       removed after NODE_FORGET, and every supervision frame decodes clean
+   * - ``regs_unit``
+     - tb_regs
+     - the register file alone: every counter address, the exact-cycle races
+       of counter read, CLEAR_COUNTERS, W1C and IRQ_STATUS read, the
+       ``o_irq`` timing and the node table command rules
+   * - ``reg_map``, ``reg_map_rand``
+     - tb_node
+     - every register of the interface specification: reset value (also
+       from a random start), access type with every field mask and strobe,
+       reserved bits, unmapped addresses, an access in the first cycle after
+       a core reset, the races of "Requests that meet" swept cycle by cycle
+       around their events, and ``o_irq`` for every interrupt bit that the
+       pins can raise (bits 0 to 2, 6 and 14 to 23)
 
 Servo and BMCA
 --------------
@@ -983,18 +1091,34 @@ with a line the script cannot parse, fails.
      - HSR-SAN, then HSR-PRP, with the grandmaster behind the interlink and
        every frame from A sent back into B and the other way round: the
        returning Announces are ignored, C is SLAVE and A and B are MASTER
-   * - ``servo_ring`` (planned)
-     - ring top
-     - four DANH nodes with the grandmaster behind node 0 and seeded delay
-       variation on the ring links: every slave node locked within the
-       specified bound, and the jitter of both paths combined below that of
-       one path
+   * - ``ring_clock_lock``
+     - tb_ring
+     - grandmaster models behind the interlinks of nodes 0 and 4, with a
+       seeded delay corrected in cf and an uncorrected error of plus or
+       minus 2 ns, Syncs every 8 us, background frames: every node locks,
+       and from 32 Syncs after the last LOCK the time of day, 1PPS and
+       sampling pulse of all six nodes stay within the bound of the Targets
+       against the true time of their grandmaster
+   * - ``lan_clock_failover``
+     - tb_clock_lan
+     - one grandmaster per LAN, the better one on LAN A stops: both nodes
+       follow LAN B's within ANNOUNCE_TIMEOUT intervals plus two age ticks,
+       hold over meanwhile, lock again, and stay within the bound against
+       the grandmaster they follow throughout
+   * - ``lan_clock_jitter``
+     - tb_clock_lan
+     - one grandmaster on both LANs with an uncorrected error of plus or
+       minus 20 ns drawn per path and Sync. The same variation runs with
+       both paths and then with LAN B's paths stopped. The standard
+       deviation of the time error against the grandmaster must be smaller
+       with both paths, and both figures are printed on ``CLOCK jitter``
+       lines
 
 Cover points
 ============
 
-Each cover point will be a covergroup or a cross of them, and none is
-measured yet. The covering tests are those above whose checks name the same
+Each cover point will be a covergroup or a cross of them. None is written
+yet, so none is measured. The covering tests are those above whose checks name the same
 feature.
 
 .. list-table::
