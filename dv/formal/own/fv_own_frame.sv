@@ -27,6 +27,7 @@ module fv_own_frame
     input logic [NUM_EGRESS-1:0][SEQ_W-1:0] i_cut_end_seq,
     input logic [NUM_INGRESS-1:0] i_ctx_avail,
     input ptp_ctx_t [NUM_INGRESS-1:0] i_ctx_next,
+    input logic [PROXY_INDEX_W-1:0] i_proxy_index,
     input logic i_park_take,  // clock model takes a held Sync
     input logic i_unpark_give,  // clock model releases it
     input logic i_unpark_expire  // released with its copies cleared
@@ -127,7 +128,14 @@ module fv_own_frame
       .o_status        (status),
       .o_glb_ev        (glb_ev),
       .o_own_drop      (own_drop),
-      .o_wrong_lan     (wrong_lan)
+      .o_wrong_lan     (wrong_lan),
+      .o_nt_note       (nt_note),
+      .o_nt_note_valid (nt_note_valid),
+      .i_proxy_index   (i_proxy_index),
+      .o_proxy_valid   (proxy_read_valid),
+      .o_proxy_mac     (proxy_read_mac),
+      .o_proxy_count   (proxy_count),
+      .o_lre_ev        (lre_ev)
   );
 
   // ---------------------------------------------------------------------------
