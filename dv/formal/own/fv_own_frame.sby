@@ -33,6 +33,8 @@ prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 12
+# the witness files of the cover traces are kept, VCD output takes minutes here
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla
