@@ -8,6 +8,12 @@ through it and reported the faults they could show. A second reading of the
 plan found six more cases (DR-13 to DR-18). Every row below held for the
 plan, and each fix is now part of the Bitternut-HSR specification.
 
+The supervision unit, the node table, the LRE counters and the priority-7
+cell reserve were reviewed the same way once they were specified, by a
+reviewer who saw only the requirements and those sections of the two
+specifications (DR-19 to DR-26). DR-21 has no fix yet and stands in the
+README's known issues.
+
 Each row names the tests, models and runs of the Bitternut-HSR test plan
 that cover it, by the names used there. A name marked planned has no test
 yet.
@@ -205,5 +211,75 @@ yet.
      - The interlink is a third ingress port of the BMCA and the servo,
        with its own foreign masters and Announce timeout, zero link delay
        and the ``s_axis`` ingress timestamp.
-     - ``ptp_gm_interlink`` (known until the BMCA and the servo are in the
-       node)
+     - ``ptp_gm_interlink``
+   * - DR-19
+     - The aging scan meets a frame or a command on the same set. A node due
+       for removal whose frame ends a few cycles after the tick may be kept
+       or removed and learned again, a new node in a full set whose way ages
+       out may be learned or refused, and nothing said which.
+     - medium
+     - The scan, the updates and the commands share one pipeline and are
+       serialized per set, order free and never a mix. Both outcomes of
+       each case are stated, and a result comes from one read of the set.
+     - ``node_table_unit`` (reads behind learns, scan against learns on
+       entries it leaves alone), ``nt_aging``
+   * - DR-20
+     - In HSR-SAN with 64 proxies a round of 65 frames takes at least 4,160
+       cycles, about four ticks at NODE_TICK 1,024. With LIFE_CHECK 1 a
+       round falls due every tick, and the rule let the backlog grow
+       without bound.
+     - medium
+     - At most one round waits. A round that falls due while another
+       already waits is merged into it.
+     - ``sup_unit`` (rounds that outlast several ticks)
+   * - DR-21
+     - Supervision frames and user frames of PCP 7 share the priority-7
+       queue and cell reserve with PTP messages. A round of 65 supervision
+       frames to a 100 Mb/s port passes QUEUE_FRAME_LIMIT, and 16 of them
+       can fill the reserve, so a generated Follow_Up behind them is tail
+       dropped.
+     - medium
+     - None yet. The expected fix paces a round by the egress and charges
+       supervision and user PCP 7 frames to the limit of priorities 0 to 6.
+     - none (README known issues)
+   * - DR-22
+     - PORT_CELL_LIMIT is lowered below what priorities 0 to 6 hold, so the
+       promise that priority 7 finds room fails, and "until the occupancy
+       falls below it" and "would exceed" disagreed for a copy that fits
+       exactly.
+     - low
+     - One rule (the port's cells and the copy's together within the
+       limit), and the promise holds only while the limit is not lowered
+       under traffic.
+     - ``bqm_unit`` (limit per priority), ``node_tail_drop``
+   * - DR-23
+     - LIFE_CHECK is rewritten while SUP_EN is set, or SUP_EN is written 1
+       again, and nothing said when the next round comes.
+     - low
+     - A new LIFE_CHECK takes effect at once, counted from the tick at which
+       the last round fell due. A repeated SUP_EN write changes nothing.
+     - ``sup_unit``
+   * - DR-24
+     - A MODE write from HSR-SAN to DANP in mid-round sends the rest of the
+       round with an RCT and HSR TLVs, and an entry that becomes valid
+       during the round may or may not be sent.
+     - low
+     - Stated as the behavior: a round keeps the mode and OWN_MAC of its
+       start, and each proxy entry is read when the round reaches it.
+     - ``sup_unit`` (mode change in mid-round)
+   * - DR-25
+     - "64 cycles after the frame's end" named no instant at the pins, and
+       at 10 Mb/s the end reaches the core long after ``rx_dv`` falls.
+     - low
+     - The bound runs from the parser's end record, and the update is in
+       the table at most 2 us after ``rx_dv`` falls at any speed.
+     - ``sup_rx``, ``nt_full``
+   * - DR-26
+     - A fifth node in a full set that sends 1,000 frames counts
+       NODE_TABLE_FULL 1,000 times while the counter was described as new
+       nodes, and SUP_RX for a frame whose node cannot be learned was not
+       defined.
+     - low
+     - NODE_TABLE_FULL counts frames, and SUP_RX counts every valid
+       supervision frame passed to the table, learned or not.
+     - ``nt_full``

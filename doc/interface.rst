@@ -1331,7 +1331,7 @@ Counters
      - nodes removed by aging
    * - 4
      - NODE_TABLE_FULL
-     - new nodes not learned because their set was full
+     - frames of new nodes not learned because their set was full
    * - 5, 6
      - A_PATH_LOST, B_PATH_LOST
      - paths lost while the other path of the node was alive

@@ -701,8 +701,10 @@ Admission and limits
   copies to two ports counts for each. A copy is charged its length rounded
   up to whole cells from its reservation until it has been read.
 - A copy refused by a limit is not made and counts TX_TAIL_DROP of its
-  egress port. A limit lowered below the present occupancy drops nothing
-  already queued and refuses new copies until the occupancy falls below it.
+  egress port. A copy is refused when the port's cells and its own would
+  together exceed the limit. A limit lowered below the present occupancy
+  drops nothing already queued, so it refuses new copies until enough
+  cells have been read.
 
 The last 16 cells of PORT_CELL_LIMIT (one maximum frame,
 ``PRIO7_RESERVE_CELLS``) are a reserve for priority 7, that is PTP
@@ -714,9 +716,11 @@ best-effort copies could fill a port and have a Follow_Up tail dropped,
 which leaves its two-step Sync of no use downstream.
 
 - Cells held by priority 7 count against the lower priorities as well.
-  Priorities 0 to 6 together never hold more than PORT_CELL_LIMIT minus 16
-  cells, so priority 7 always finds room for 16 cells less those it holds
-  itself.
+  While PORT_CELL_LIMIT is not lowered under traffic, priorities 0 to 6
+  together never hold more than PORT_CELL_LIMIT minus 16 cells, so priority
+  7 finds room for 16 cells less those it holds itself. After the limit is
+  lowered below what priorities 0 to 6 hold, priority 7 finds room only
+  once enough of their cells have been read.
 - A PORT_CELL_LIMIT of 16 or less leaves priorities 0 to 6 no room, and
   every store-and-forward copy of theirs is refused. Priority 7 keeps the
   whole limit.
@@ -1727,17 +1731,25 @@ While SUP_CTRL.SUP_EN is set and LIFE_CHECK is not 0, a supervision round
 starts at the first tick after SUP_EN is set and then every LIFE_CHECK
 ticks. A round that is still running when the next one is due delays it to
 its own end, and the interval after it still counts from the tick at which it
-was due. Clearing SUP_EN, or writing LIFE_CHECK to 0, during a round ends the
-round after the request in progress. A round requests, through the frame generator and with the
+was due. At most one round waits, so a round that falls due while another
+already waits is merged into it. Clearing SUP_EN, or writing LIFE_CHECK to 0,
+during a round ends the round after the request in progress. A new
+LIFE_CHECK takes effect at once: the next round falls due at the first tick
+at which the ticks since the last round fell due reach it. Writing SUP_EN 1
+again while it is set changes nothing. A round requests, through the frame generator and with the
 egress set {A, B}:
 
 1. one frame for the node itself,
 2. in HSR-SAN and HSR-PRP, then one frame for each valid proxy node table
    entry, in index order from 0 to 63.
 
-The active mode at the start of the round decides the contents. An entry
-that the proxy table replaces during a round can be sent with the old or the
-new MAC, and which is free. The forwarding engine then adds the HSR tag or
+The active mode and OWN_MAC at the start of the round decide the contents
+of all its frames. A mode transition during a round does not end it, so its
+later frames carry the TLVs of the old mode with the tag or RCT of the new
+one. The proxy table is read entry by entry as the round reaches each index,
+so an entry that becomes valid before the round reaches it is sent, and an
+entry that the table replaces during a round can be sent with the old or the
+new MAC, which is free. The forwarding engine then adds the HSR tag or
 the RCT as for any local frame (see `Local ingress`_).
 
 Each frame carries the 20 body bytes below after EtherType 0x88FB, then zero
@@ -1789,7 +1801,8 @@ number whose octet 0 is bits 47 to 40:
 
 An entry's index is 4 times its set plus its way. A new node takes the
 lowest free way of its set. When the set is full, the node is not learned
-and NODE_TABLE_FULL counts. A live node is never evicted.
+and NODE_TABLE_FULL counts, once for every frame of that node that finds
+the set full. A live node is never evicted.
 
 The table takes a frame from A or B when the frame is good and either
 carries an HSR tag in an HSR mode or carries a valid RCT of the port's own
@@ -1803,7 +1816,8 @@ frames are not taken.
   replaces the entry's: REDBOX when TLV2 has type 30 and length 6 and its
   RedBoxMacAddress equals MacAddressA, VDAN when TLV2 has type 30 and
   length 6 with another address, else DANH for type 23 and DANP for types
-  20 and 21.
+  20 and 21. SUP_RX counts every such frame passed to the table, whether or
+  not its node can be learned.
 - Any other frame taken updates the entry of its SA. A new entry made this
   way gets type DANH (HSR tag) or DANP (RCT), and an existing entry keeps
   its type.
@@ -1813,7 +1827,8 @@ frames are not taken.
 An update on path A (port A) or B increments that path's 32-bit frame count
 (it wraps), stamps the path with the present tick count and marks the path
 seen and alive. A new node counts NODE_ADDED. The update shows in the table
-at most 64 cycles after the frame's end.
+at most 64 core cycles after the frame's end record leaves the parser, and
+so at most 2 us after ``rx_dv`` falls at the pins, at any speed.
 
 Aging
 ~~~~~
@@ -1836,6 +1851,15 @@ leaves the table as it is.
 
 The scan can find several nodes of one set removed or losing a path at once.
 Their events are issued one per cycle, all before the next tick.
+
+The scan, the updates from frames and the software commands go through one
+pipeline, one set at a time. Two of them on the same set are serialized,
+and their order is free. A frame that ends as its node ages out therefore
+either keeps the node (one more frame counted) or finds it removed and
+learns it again as a new node (NODE_REMOVED, then NODE_ADDED, with its
+counts and type restarted). A new node whose set is full while one of its
+ways ages out is learned into that way or counts NODE_TABLE_FULL. Each
+result, and the age it shows, comes from one read of the set.
 
 Software access
 ~~~~~~~~~~~~~~~
@@ -1981,7 +2005,7 @@ never delivered and never enqueued store-and-forward.
    * - NODE_ADDED, NODE_REMOVED
      - nodes learned into and removed from the node table
    * - NODE_TABLE_FULL
-     - new nodes not learned because their set was full
+     - frames of new nodes not learned because their set was full
    * - A_PATH_LOST, B_PATH_LOST
      - paths lost while the node's other path was alive
 

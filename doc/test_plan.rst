@@ -581,17 +581,11 @@ Node
        bad and then one good copy. With a complete ring copy B sends it
        once and the injection is dropped. A gets exactly one copy in every
        case, and the counters match the model
-   * - ``node_regs`` (planned)
-     - tb_node
-     - reset value and access type of every register, ``wstrb``, unmapped
-       and unaligned addresses, AW and W in either order and together, read
-       and write of one register in one cycle, B and R backpressure
    * - ``node_counters`` (planned)
      - tb_node
-     - read in the event cycle, clear against an event, wrap
-   * - ``node_irq`` (planned)
-     - tb_node
-     - each IRQ_STATUS source, enable, W1C against a new event
+     - a counter wrapping at 32 bits, and B and R backpressure on the
+       register bus (the other register checks are in ``reg_map`` and
+       ``regs_unit``)
    * - ``node_inject`` (planned)
      - tb_node
      - own sequence numbers (start, use, wrap), three bits set by an

@@ -85,18 +85,19 @@ The continuous-integration script `.ci/run` installs tshark and NumPy and
 runs the test command:
 
 ```
-make lint elab test mutants
+make lint elab test mutants formal coverage
 ```
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the node and on the two unit testbench builds |
+| `make lint` | Verilator `-Wall` and slang on the node and on the buffer and duplicate table builds |
 | `make elab` | synthesis lint of the whole node: no latch, loop, undriven or multiply driven net |
 | `make test` | every line of `dv/tests/tests.list` in the simulator, with the capture check of each run, the servo model comparison and the union of the residence runs |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each planted in a copy and run against its test |
+| `make formal` | the SymbiYosys proofs and cover tasks of `dv/formal` (own frames, FIFO order, duplicate table) |
+| `make coverage` | the tests of `dv/coverage/runs.list` in Verilator, line and branch coverage of the RTL against 90 %, with the exclusions of `dv/coverage/exclusions.tsv` |
 | `make equiv` | the equivalence proofs of the surviving mutants, outside CI |
 | `make model` | the two Murphi models (needs the `rumur` package), outside CI |
-| `make formal` | the SymbiYosys proofs and cover tasks of `dv/formal` (own frames, FIFO order, duplicate table), outside CI |
 | `make synth` | full-node synthesis at the slow corner, outside CI |
 | `make pnr` | layout and equivalence of the duplicate table and the buffer, outside CI |
 
@@ -107,56 +108,41 @@ The commands of the simulator and the synthesis and layout tools are in
 
 | figure | target | measured | make target (test) |
 | --- | --- | --- | --- |
-| Ring-to-ring latency at 1 Gb/s, idle egress, SFD in to SFD out, 216 frames of every class, lengths 60 to 2,044 bytes | within 600 ns | max 529.7 ns (PTP event and general), 457.7 ns (other classes), mean 483.4 ns | `make test` (latency) |
-| The same for one-step event messages with the correctionField rewrite, A to B and B to A | within 600 ns | max 521.7 ns, mean 513.4 ns over 48 messages | `make test` (ptp_latency) |
-| Both ring ports at line rate with minimum-size frames, the same frames in both directions, link A cut in mid-frame in mid-run | nothing lost, every frame reaches the interlink exactly once | 300 of 300 delivered once, none lost or duplicated; interlink 1.50 Mframe/s | `make test` (node_line_rate) |
+| Ring-to-ring latency at 1 Gb/s, idle egress, SFD in to SFD out, 216 frames of every class, lengths 60 to 2,044 bytes | within 600 ns | max 529.7 ns (PTP event and general), mean 483.7 ns | `make test` (latency) |
+| The same for one-step event messages with the correctionField rewrite, A to B and B to A | within 600 ns | max 529.7 ns, mean 513.0 ns over 48 messages | `make test` (ptp_latency) |
+| Both ring ports at line rate with minimum-size frames, the same frames in both directions, link A cut in mid-frame in mid-run | nothing lost, every frame reaches the interlink exactly once | 300 of 300 delivered once, none lost or duplicated | `make test` (node_line_rate) |
 | Four DANH nodes in a ring plus a DANP pair, minimum-size frames at 100 % of line rate on every ring link, one link cut mid-run | nothing lost, every frame reaches each interlink exactly once | 1,200 of 1,200 ring deliveries and 800 of 800 PRP deliveries, each exactly once | `make test` (ring) |
-| Residence-time error over the six port pairs at 1 Gb/s and 100 Mb/s, background load up to 90 % | within 6 ns, mean within 1 ns, over 10,000 event messages | 10,055 messages in the nine passing runs (13,452 with the two runs listed known): max 2.554 ns, mean 0.020 ns | `make test` (tc_residence_*, union by `dv/scripts/ptp_residence.py`) |
-| Servo against a double-precision NumPy model of the same loop | within 2 ns | max 0.374 ns (servo_model 0.155, ptp_gm_interlink 0.374, bmca_failover 0.038) | `make test` (servo_model, ptp_gm_interlink, bmca_failover) |
+| Residence-time error over the six port pairs at 1 Gb/s and 100 Mb/s, background load up to 90 % | within 6 ns, mean within 1 ns, over 10,000 event messages | 13,680 messages in 11 runs: max 2.549 ns, mean -0.001 ns | `make test` (tc_residence_*, union by `dv/scripts/ptp_residence.py`) |
+| Servo against a double-precision NumPy model of the same loop | within 2 ns | max 0.374 ns (servo_model 0.151, ptp_gm_interlink 0.374, bmca_failover 0.184) | `make test` (servo_model, ptp_gm_interlink, bmca_failover) |
 | Filtered link delay against the model, 1000, 100 and 10 Mb/s, with lost responses | within 2 ns (test plan) | within 0.6 ns at every speed | `make test` (pdelay_speeds_*) |
-| Core clock at the slow corner, before layout | 384 MHz, no negative slack | +65 ps on `core_clk`, +2,403 ps receive, +5,328 ps transmit clocks | `make synth` |
-| Duplicate table and buffer after layout, both corners | no negative slack, no router DRC | +546 / +48 ps and +86 / +14 ps setup / hold, 0 DRC, routed netlists proved equal to the RTL (runs before the PTP units were wired in; the buffer's shared FIFO has since gained an option that the buffer leaves off) | `make pnr` |
-| Full node | | 422,404 cells, 96 RAM macros, 112,816 um2 | `make synth` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 46 rows: 38 killed, 7 proved equivalent, 1 waived | `make mutants`, `make equiv` |
+| Slave time error against the grandmaster model after lock, six nodes of the ring top, grandmasters behind two interlinks, peer delay on | within 30 ns (specification, Targets) plus 2 ns of uncorrected path error | max 1.04 ns time of day, 2.56 ns 1PPS and sampling pulse | `make test` (ring_clock_lock) |
+| One grandmaster per LAN in the PRP pair, the better one stopped | failover within the Announce receipt timeout (7.81 ms), within the bound while locked | new lock 7.63 ms after the stop, max 2.40 ns on LAN B's grandmaster | `make test` (lan_clock_failover) |
+| Time error with both paths against one path, same seeded error of plus or minus 20 ns per path | both paths smaller | standard deviation 2.459 ns with both paths, 3.480 ns with one (ratio 0.707, pooled over two nodes) | `make test` (lan_clock_jitter) |
+| Core clock at the slow corner, before layout | 384 MHz, no negative slack | +48 ps on `core_clk`, +2,403 ps receive, +5,327 ps transmit clocks | `make synth` |
+| Duplicate table and buffer after layout, both corners | no negative slack, no router DRC | +546 / +48 ps and +86 / +14 ps setup / hold, 0 DRC, routed netlists proved equal to the RTL (runs before the PTP units were wired in; the buffer has since gained its priority-7 reserve and its shared FIFO a registered-head option) | `make pnr` |
+| Full node | | 439,524 cells, 101 RAM macros, 123,218 um2 | `make synth` |
+| Line and branch coverage | 90 % of lines and branches | 93.8 % of lines (2,856 of 3,046) and 92.1 % of branches (1,663 of 1,806) over 50 runs; no cover points yet (see Known issues) | `make coverage` |
+| Formal proofs | proved, a bounded proof with its depth | 7 of 7 tasks pass: no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), one win per key in the duplicate table (bounded, depth 24), and their cover tasks | `make formal` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 54 rows: 44 killed, 9 proved equivalent, 1 waived | `make mutants`, `make equiv` |
 
 ## Known issues
 
 Each line is a missing feature, a missed target or a known weakness, with its
 reason. None of them makes `make test` fail.
 
-- The supervision unit, the node table, the LRE counters of IEC 62439-3 and
-  the full interrupt map are not built. Supervision frames pass the node as
-  ordinary frames of priority 7, and UNTAGGED_RX still counts an untagged
-  frame when its header is decided, so bad untagged frames are counted too,
-  while the specification counts good frames only.
-- A copy of priority 7 (PTP messages and generated Follow_Ups) can be tail
-  dropped at PORT_CELL_LIMIT when best-effort copies fill the port, as the
-  specification allows. A two-step Sync whose generated Follow_Up is dropped
-  this way is of no use downstream. The residence runs with two-step egress
-  ports under 90 % load (`tc_residence_1000_s43` and `_s47`) fail on it and
-  are listed known. A reserve of cells for priority 7 is the expected fix.
+- Supervision frames and user frames of PCP 7 share the priority-7 queue and
+  the 16-cell reserve with PTP messages. A supervision round of up to 65
+  frames to a 100 Mb/s port can pass QUEUE_FRAME_LIMIT or fill the reserve,
+  so a generated Follow_Up behind it can still be tail dropped (design
+  review DR-21). Pacing a round by the egress is the expected fix.
 - `tc_step_inflight` fails and is listed known: while the time base slews,
   the ingress time of day in `m_tuser` is off by up to about 10 ns, because
   the synchronizer delay is taken off at the nominal rate. Corrections are not
   affected, because they use the residence counter.
-- `node_stall` fails and is listed known: a cut-through copy ended by the
-  stall timeout at 100 or 10 Mb/s counts both TX_UNDERRUN and TX_BAD, because
-  the bad end word is not yet visible across the transmit crossing when the
-  MAC runs dry.
 - The whole node is not laid out. `make pnr` lays out the duplicate table and
   the buffer only, because the node is far past 40,000 cells. The GMII
   transmit outputs need hold buffers for the 0.5 ns hold window, which no
   layout has checked yet.
-- Line and branch coverage is not measured, and the formal proof is bounded
-  (depth 24) and covers `bnt_dup` alone. The invariant that no node forwards
-  its own frame has no proof yet. Neither runs in CI.
-- The grandmaster models run in `tb_node` only, and the closed loop of
-  several slave nodes in the ring top is not run: the ring top simulates
-  about 5 us per second of wall time, far too slow for a servo to lock. The
-  servo is checked against its NumPy model on one node with grandmaster
-  models on A, B and the interlink, the failover between two grandmasters
-  runs on one DANP node instead of the PRP pair, and no test yet shows that
-  the combined two-path offset has less jitter than one path alone.
 - The pulse generator takes every step epoch change as a step, so a slew
   start also ends a high pulse and re-aims the sampling pulse. No test puts
   an instant inside the 65-cycle re-aim window, so that window is not
@@ -193,3 +179,55 @@ reason. None of them makes `make test` fail.
 - tshark decodes the PRP trailer of a short frame whose sequence number is
   below 256 as Ethernet padding. The capture check decodes such frames once
   more without the PRP heuristic and requires that result to be clean.
+- The test plan's cover points are not written as covergroups or cover
+  properties yet, so `make coverage` measures lines and branches only. The
+  servo and BMCA files stay below 90 % on their own, because their long
+  tests (servo_model, bmca_failover, bmca_change, ptp_gm_interlink) are not
+  in the coverage set, which runs in Verilator at about 15 us of simulated
+  time per second. The ring, QuadBox and LAN tops and the `+RANDOM_STATE`
+  runs are not in it either.
+- Verilator 5.052 keeps the first of two non-blocking writes to one variable
+  in one time step when they come from different statements, where the
+  language takes the last. Testbench drivers that clear a strobe at the end
+  of a task and set it at the start of the next call can therefore drive
+  other stimulus in the coverage runs than in the simulator. The node table
+  unit test with seed 7 counts one path loss more than its model in
+  Verilator only, and is left out of the coverage set.
+- The duplicate table's formal proof is bounded (depth 24). Unbounded
+  attempts with PDR and with k-induction and extra lemmas stayed undecided.
+  The cell allocator's ownership and the node table's single hit have no
+  formal proof. Its simulation checker stops following a key at an age
+  tick, flush, eviction or forget-time change.
+- The LRE copy counters (LRE_UNIQUE, LRE_DUPLICATE, LRE_MULTI) count per copy
+  at its duplicate test, not per table entry as IEC 62439-3 counts them,
+  because the entries hold no copy count. A test that asks for no forward
+  bit (DANP, or a frame for this node alone) counts every later copy as
+  LRE_DUPLICATE. The model accepts a range where two copies race into the
+  duplicate table or a frame may be dropped at admission, and then does not
+  check that the per-port counts still add up.
+- The reference model stops checking the node table for the rest of a test
+  once a frame that a reset may cut touches a node it cannot place, and a
+  write of CLEAR_COUNTERS turns the checks back on even where its table may
+  differ from the node's. After a transmit reset it accepts an interlink
+  sequence number higher than predicted by up to the number of Follow_Ups
+  still owed on that port, and leaves GEN_FRAMES unchecked while any of
+  them is unsettled. A Pdelay response owed at a transmit reset is not made
+  optional.
+- No test makes a cut-through copy's reservation fail, so the forwarding
+  engine's path that then counts the frame's end test for LRE is not run.
+  The forwarding engine's node table note is expected before the next frame
+  end of its port, which no assertion checks.
+- The register map test raises interrupt bits 0 to 2, 6 and 14 to 23 from
+  the pins. The others (ADM_DROP, UNDERRUN, TS_MISMATCH and the PTP bits)
+  are raised in the register unit test only. An interrupt bit shows to a
+  read one cycle before the counter of the same event, because the counters
+  have one more register stage.
+- The servo's gain applies per core cycle, so at Sync intervals of a few
+  microseconds even the largest SERVO_KP removes under 5 % of an offset per
+  Sync. The clock tests therefore run long phases. Holdover over the 7.6 ms
+  Announce receipt timeout drifted up to 12.7 ns from the stopped
+  grandmaster in `lan_clock_failover`. The specification states no holdover
+  bound, so the test prints it and checks nothing.
+- The slave time error bound of 30 ns was set by this project from the
+  residence and link delay budgets over three transparent clocks. The
+  requirements give no figure.
