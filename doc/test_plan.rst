@@ -300,14 +300,11 @@ time step when they come from different statements of a suspended process,
 where the simulator keeps the last. A driver that clears a strobe and sets
 it again in the next call therefore writes it from one statement.
 
-The last ``make coverage`` run gave 2,847 of 3,046 lines (93.5%) and 1,659
-of 1,806 branches (91.9%) over 48 runs, and took 21 minutes with eight jobs
-on a shared machine. Two of its 50 runs failed on the LRE counters
-(``backpressure`` and ``twin_hold``, which fail the same way in the
-simulator), so the target failed. The files furthest below 90% are the
-servo loop and its multiplier, the BMCA comparison and decision, and the
-time base, because the servo and BMCA tests with long runs are not in the
-set.
+The last ``make coverage`` run gave 2,856 of 3,046 lines (93.8%) and 1,663
+of 1,806 branches (92.1%) over its 50 runs, all passing, and took 6 minutes
+with eight jobs. The files furthest below 90% are the servo loop and its
+multiplier, the BMCA comparison and decision, and the time base, because
+the servo and BMCA tests with long runs are not in the set.
 
 The cover points below are not written yet. ``make coverage`` lists every
 cover property and covergroup bin it finds in the build, hit or missed.
@@ -345,9 +342,9 @@ The last ``make mutants`` run gave the tally below.
    * - Verdict
      - Rows
    * - killed
-     - 38
+     - 44
    * - equivalent (``make equiv``)
-     - 7 (M17, M22, M30, M33, M36, M42, M44)
+     - 9 (M17, M22, M30, M33, M36, M42, M44, M49, M54)
    * - waived
      - 1 (M27)
    * - survived, stale, nobuild, norun, time-out, pending
@@ -381,11 +378,11 @@ CI targets
      - outside CI
      - the two Murphi models
    * - formal
-     - outside CI
+     - CI
      - ``fv_own_frame``, ``fv_fifo`` and ``fv_dup_once``, with their cover
        tasks
    * - coverage
-     - outside CI
+     - CI
      - line and branch coverage of the RTL in Verilator, and the cover
        points found
    * - mutants
