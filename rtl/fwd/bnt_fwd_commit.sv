@@ -52,7 +52,6 @@ module bnt_fwd_commit
   // Cut-through copies whose frame end has not reached the reservation result yet:
   // four frame contexts, the end event waiting in the port and the one in issue.
   localparam int CUT_TEST_DEPTH = 8;
-  localparam int CUT_TEST_W = $clog2(CUT_TEST_DEPTH);
 
   typedef struct packed {
     logic                  is_copy;        // else the end slot of a frame
@@ -257,9 +256,7 @@ module bnt_fwd_commit
   // A frame with a cut-through copy is first tested by that copy, unless its
   // reservation failed. The answer waits here per ingress port, in frame order,
   // until the frame's end event reaches the same stage.
-  logic     [NUM_RING-1:0][CUT_TEST_DEPTH-1:0] cut_tested_r;
-  logic     [NUM_RING-1:0][      CUT_TEST_W:0] cut_test_wr_r;
-  logic     [NUM_RING-1:0][      CUT_TEST_W:0] cut_test_rd_r;
+  logic     [NUM_RING-1:0]                     cut_tested;
   logic     [NUM_RING-1:0]                     cut_test_push;
   logic     [NUM_RING-1:0]                     cut_test_pop;
   logic                                        d_ring_in;
@@ -269,7 +266,7 @@ module bnt_fwd_commit
 
   assign d_ring_in = (d_in_port_r == PORT_A) || (d_in_port_r == PORT_B);
   assign d_ring_index = (d_in_port_r == PORT_B);
-  assign d_cut_tested = cut_tested_r[d_ring_index][cut_test_rd_r[d_ring_index][CUT_TEST_W-1:0]];
+  assign d_cut_tested = cut_tested[d_ring_index];
 
   for (genvar p = 0; p < NUM_RING; p++) begin : g_cut_test
     assign cut_test_push[p] = d_valid_r && d_copy_r && d_req_r.desc.cut
@@ -277,25 +274,28 @@ module bnt_fwd_commit
     assign cut_test_pop[p] = d_valid_r && d_last_r && d_lre_after_cut_r
         && (d_in_port_r == port_e'(p));
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        cut_test_wr_r[p] <= '0;
-        cut_test_rd_r[p] <= '0;
-      end else begin
-        if (cut_test_push[p]) begin
-          cut_test_wr_r[p] <= cut_test_wr_r[p] + 1'b1;
-        end
-        if (cut_test_pop[p]) begin
-          cut_test_rd_r[p] <= cut_test_rd_r[p] + 1'b1;
-        end
-      end
-    end
+    // The queue never fills, which the FIFO's own assertion checks.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                                 full;
+    logic                                 empty;
+    logic [$clog2(CUT_TEST_DEPTH + 1)-1:0] count;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    always_ff @(posedge i_clk) begin
-      if (cut_test_push[p]) begin
-        cut_tested_r[p][cut_test_wr_r[p][CUT_TEST_W-1:0]] <= (slot_mask != '0);
-      end
-    end
+    bnt_fifo #(
+        .WIDTH(1),
+        .DEPTH(CUT_TEST_DEPTH)
+    ) u_cut_test (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(1'b0),
+        .i_push (cut_test_push[p]),
+        .i_data (slot_mask != '0),
+        .o_full (full),
+        .i_pop  (cut_test_pop[p]),
+        .o_data (cut_tested[p]),
+        .o_empty(empty),
+        .o_count(count)
+    );
   end
 
   always_comb begin
@@ -804,16 +804,6 @@ module bnt_fwd_commit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_event_valid |-> (i_event.frame_end || i_event.copy[0].valid || i_event.copy[1].valid));
 
-  // FIRST TEST QUEUES
-  for (genvar p = 0; p < NUM_RING; p++) begin : g_cut_test_assert
-    a_cut_test_no_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        cut_test_push[p]
-        |-> ((cut_test_wr_r[p] - cut_test_rd_r[p]) != (CUT_TEST_W + 1)'(CUT_TEST_DEPTH)));
-    a_cut_test_pop_filled :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        cut_test_pop[p] |-> (cut_test_wr_r[p] != cut_test_rd_r[p]));
-  end
 
   // LRE EVENTS
   // Every frame that makes a duplicate test gives exactly one LRE event before its
