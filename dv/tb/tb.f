@@ -8,6 +8,7 @@ dv/tb/tb_clock_pkg.sv
 dv/tb/tb_clock_gm_pkg.sv
 dv/tb/tb_clock_net_pkg.sv
 dv/tb/tb_quad_pkg.sv
+dv/tb/tb_core_clock.sv
 +incdir+dv/tests/cases
 dv/tests/cases/tb_tests_pkg.sv
 dv/tb/tb_node.sv

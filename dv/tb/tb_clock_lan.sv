@@ -19,19 +19,7 @@ module tb_clock_lan #(
   logic rst_n;
   logic port_rst_n;
 
-  initial begin
-    real    carry;
-    longint step;
-    clk   = 0;
-    carry = 0.0;
-    forever begin
-      carry = carry + CORE_PERIOD_PS / 2.0;
-      step  = longint'($floor(carry));
-      carry = carry - step;
-      #(step);
-      clk = ~clk;
-    end
-  end
+  tb_core_clock u_core_clock (.o_clk(clk));
 
   // Port A of node n on lan_a[n], port B on lan_b[n]
   tb_gmii_if lan_a[NODES] ();

@@ -20,19 +20,7 @@ module tb_quad #(
   logic rst_n[NODES];
   logic port_rst_n[NODES];
 
-  initial begin
-    real    carry;
-    longint step;
-    clk   = 0;
-    carry = 0.0;
-    forever begin
-      carry = carry + CORE_PERIOD_PS / 2.0;
-      step  = longint'($floor(carry));
-      carry = carry - step;
-      #(step);
-      clk = ~clk;
-    end
-  end
+  tb_core_clock u_core_clock (.o_clk(clk));
 
   // ---------------------------------------------------------------------------
   // RING LINKS

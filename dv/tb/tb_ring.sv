@@ -21,19 +21,7 @@ module tb_ring #(
   logic rst_n[NODES];
   logic port_rst_n;
 
-  initial begin
-    real    carry;
-    longint step;
-    clk   = 0;
-    carry = 0.0;
-    forever begin
-      carry = carry + CORE_PERIOD_PS / 2.0;
-      step  = longint'($floor(carry));
-      carry = carry - step;
-      #(step);
-      clk = ~clk;
-    end
-  end
+  tb_core_clock u_core_clock (.o_clk(clk));
 
   // Each link has one interface per direction: "east" from the lower node, "west" back
   tb_gmii_if east[LINKS] ();
