@@ -300,8 +300,8 @@ time step when they come from different statements of a suspended process,
 where the simulator keeps the last. A driver that clears a strobe and sets
 it again in the next call therefore writes it from one statement.
 
-The last ``make coverage`` run gave 2,856 of 3,046 lines (93.8%) and 1,663
-of 1,806 branches (92.1%) over its 50 runs, all passing, and took 6 minutes
+The last ``make coverage`` run gave 2,854 of 3,044 lines (93.8%) and 1,655
+of 1,798 branches (92.0%) over its 50 runs, all passing, and took 6 minutes
 with eight jobs. The files furthest below 90% are the servo loop and its
 multiplier, the BMCA comparison and decision, and the time base, because
 the servo and BMCA tests with long runs are not in the set.

@@ -121,7 +121,7 @@ The commands of the simulator and the synthesis and layout tools are in
 | Core clock at the slow corner, before layout | 384 MHz, no negative slack | +48 ps on `core_clk`, +2,403 ps receive, +5,327 ps transmit clocks | `make synth` |
 | Duplicate table and buffer after layout, both corners | no negative slack, no router DRC | +546 / +48 ps and +86 / +14 ps setup / hold, 0 DRC, routed netlists proved equal to the RTL (runs before the PTP units were wired in; the buffer has since gained its priority-7 reserve and its shared FIFO a registered-head option) | `make pnr` |
 | Full node | | 439,524 cells, 101 RAM macros, 123,218 um2 | `make synth` |
-| Line and branch coverage | 90 % of lines and branches | 93.8 % of lines (2,856 of 3,046) and 92.1 % of branches (1,663 of 1,806) over 50 runs; no cover points yet (see Known issues) | `make coverage` |
+| Line and branch coverage | 90 % of lines and branches | 93.8 % of lines (2,854 of 3,044) and 92.0 % of branches (1,655 of 1,798) over 50 runs; no cover points yet (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | 7 of 7 tasks pass: no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), one win per key in the duplicate table (bounded, depth 24), and their cover tasks | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 54 rows: 44 killed, 9 proved equivalent, 1 waived | `make mutants`, `make equiv` |
 
