@@ -305,8 +305,14 @@ module tb_node_table;
     end
   endtask
 
+  // The tick counter restarts only from NODE_TICK 0, so the value passes
+  // through 0 even when it does not change. Without that, the first tick
+  // after a reset comes from the release, not from this call.
   task automatic set_tick(int cycles);
     @(posedge clk);
+    tick_cycles <= '0;
+    tick_set_cycle = cycle;
+    repeat (2) @(posedge clk);
     tick_cycles <= 24'(cycles);
     @(posedge clk);
     last_tick_cycle = -1;

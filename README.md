@@ -186,13 +186,6 @@ reason. None of them makes `make test` fail.
   in the coverage set, which runs in Verilator at about 15 us of simulated
   time per second. The ring, QuadBox and LAN tops and the `+RANDOM_STATE`
   runs are not in it either.
-- Verilator 5.052 keeps the first of two non-blocking writes to one variable
-  in one time step when they come from different statements, where the
-  language takes the last. Testbench drivers that clear a strobe at the end
-  of a task and set it at the start of the next call can therefore drive
-  other stimulus in the coverage runs than in the simulator. The node table
-  unit test with seed 7 counts one path loss more than its model in
-  Verilator only, and is left out of the coverage set.
 - The duplicate table's formal proof is bounded (depth 24). Unbounded
   attempts with PDR and with k-induction and extra lemmas stayed undecided.
   The cell allocator's ownership and the node table's single hit have no
