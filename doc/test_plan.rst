@@ -220,6 +220,11 @@ in simulation (see Assertions).
      - a key wins a bit at most once inside the table window without a
        clear between
      - bounded at 24 cycles
+   * - ``fv_node_table``
+     - ``bnt_node_table`` at full size, one watched set
+     - no set holds one MAC in two valid ways, and a learn or a lookup by
+       MAC hits one way at most
+     - unbounded, k-induction of depth 12
 
 Every harness also has a cover task that reaches the case the property is
 about, so no proof passes because its assumptions left nothing to check.
@@ -273,6 +278,23 @@ about, so no proof passes because its assumptions left nothing to check.
   proof is bounded at 24 cycles (reset, the flush and about nine requests),
   and a cover task reaches a second win after a clear. Duplicate-discard
   models gives the engines that were tried for an unbounded proof.
+
+``fv_node_table``
+  The RAM wrapper is replaced by a model that keeps one set, chosen freely in
+  the first cycle and held, and returns free data for every other set. The
+  pipeline merges and forwards only between operations on one set, so
+  nothing the watched set holds can come from another. Reset is held in the
+  first cycle only, and a port strobes a learn only once its previous learn
+  has been taken (the unit's ``a_learn_spacing``). MACs, node types,
+  commands, the tick period and both forget times are free. The RAM holds
+  stale data after a reset until the clear has passed the watched set, so
+  the properties hold from then on. They are checked on the stored set, on
+  every write of it and at every decision on it, with lemmas on the sets in
+  the hold stages. The cover task reaches a learn that hits in a set with
+  two valid ways, after the clear, at cycle 76. With the hit taken out of
+  the choice of the learned way, or the match of one way cut, the induction
+  fails. Its concurrent form in simulation is the unit's own
+  ``a_set_unique`` and ``a_one_hit``.
 
 Coverage
 --------
@@ -379,8 +401,8 @@ CI targets
      - the two Murphi models
    * - formal
      - CI
-     - ``fv_own_frame``, ``fv_fifo`` and ``fv_dup_once``, with their cover
-       tasks
+     - ``fv_own_frame``, ``fv_fifo``, ``fv_dup_once`` and
+       ``fv_node_table``, with their cover tasks
    * - coverage
      - CI
      - line and branch coverage of the RTL in Verilator, and the cover

@@ -576,6 +576,17 @@ module bnt_node_table
       (learn_op || (read_op && s4_r.op == NT_OP_READ_MAC)) |-> $onehot0(
       hit_vec
   ));
+  function automatic logic unique_macs(nt_set_t set);
+    unique_macs = 1'b1;
+    for (int a = 0; a < WAYS; a++) begin
+      for (int b = a + 1; b < WAYS; b++) begin
+        if (set[a].valid && set[b].valid && set[a].mac == set[b].mac) unique_macs = 1'b0;
+      end
+    end
+  endfunction
+
+  a_set_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s6_we_r |-> unique_macs(s6_data_r));
   a_node_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) node_count_r <= NODE_COUNT_W'(256));
   a_pending_range :

@@ -94,7 +94,7 @@ make lint elab test mutants formal coverage
 | `make elab` | synthesis lint of the whole node: no latch, loop, undriven or multiply driven net |
 | `make test` | every line of `dv/tests/tests.list` in the simulator, with the capture check of each run, the servo model comparison and the union of the residence runs |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each planted in a copy and run against its test |
-| `make formal` | the SymbiYosys proofs and cover tasks of `dv/formal` (own frames, FIFO order, duplicate table) |
+| `make formal` | the SymbiYosys proofs and cover tasks of `dv/formal` (own frames, FIFO order, duplicate table, node table) |
 | `make coverage` | the tests of `dv/coverage/runs.list` in Verilator, line and branch coverage of the RTL against 90 %, with the exclusions of `dv/coverage/exclusions.tsv` |
 | `make equiv` | the equivalence proofs of the surviving mutants, outside CI |
 | `make model` | the two Murphi models (needs the `rumur` package), outside CI |
@@ -188,9 +188,9 @@ reason. None of them makes `make test` fail.
   runs are not in it either.
 - The duplicate table's formal proof is bounded (depth 24). Unbounded
   attempts with PDR and with k-induction and extra lemmas stayed undecided.
-  The cell allocator's ownership and the node table's single hit have no
-  formal proof. Its simulation checker stops following a key at an age
-  tick, flush, eviction or forget-time change.
+  Its simulation checker stops following a key at an age tick, flush,
+  eviction or forget-time change. The cell allocator's ownership and the
+  transparent clock's context reuse have no formal proof.
 - The LRE copy counters (LRE_UNIQUE, LRE_DUPLICATE, LRE_MULTI) count per copy
   at its duplicate test, not per table entry as IEC 62439-3 counts them,
   because the entries hold no copy count. A test that asks for no forward
