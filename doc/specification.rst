@@ -873,6 +873,74 @@ error within half a core period. The interlink reference instant is the
 first cycle in which the first beat of a frame is presented. The reference
 instants are defined exactly in the Bitternut-HSR interface specification.
 
+Ingress timestamp error
+-----------------------
+
+On a ring port the SFD event takes two receive clock cycles to reach the
+toggle of its synchronizer, and the core sees the toggle at the first core
+edge after it plus two more edges. The time base is captured in that cycle.
+The two receive cycles are taken off at the nominal period of the port
+speed and the wait for the first core edge by its mean, half a core period.
+The error of one timestamp is therefore u - T/2, where T is the core period
+(2.604167 ns) and u, the wait for the first core edge, lies in (0, T]. The
+time of day keeps 2^-16 ns, and its truncation is below 0.1 ps.
+
+The receive PHY latency is taken off exactly. A port clock that is off its
+nominal frequency by p ppm adds 2p ppm of a receive period (0.16 ns at
+10 Mb/s and 100 ppm), because the MAC delay is taken at the nominal period.
+On the interlink the time of day of the presentation cycle is taken as it
+is, with no synchronizer error.
+
+``m_tuser_t`` carries the nanoseconds of the ingress time of day, with the
+fraction dropped, which adds an error in (-1, 0] ns.
+
+When the SFD instants of a port fall evenly over the core period, u is
+uniform and the errors over many frames have the figures below. The limits
+apply to at least 1,000 frames of one port at one speed. With N frames the
+mean has a standard error of sigma / sqrt(N), which is 0.026 ns at 1,000
+frames, so the limit of 0.1 ns on the mean is about four standard errors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Timestamp
+     - Each error
+     - Mean
+     - Mean limit
+     - Standard deviation
+   * - ring port, time of day
+     - -1.302 to 1.302 ns
+     - 0
+     - -0.1 to 0.1 ns
+     - 0.752 ns (T / sqrt(12)), 0.65 to 0.85 ns
+   * - ring port, ``m_tuser_t``
+     - -2.302 to 1.302 ns
+     - -0.5 ns
+     - -0.6 to -0.4 ns
+     - 0.805 ns, 0.7 to 0.9 ns
+   * - interlink, ``m_tuser_t``
+     - -1 to 0 ns
+     - -0.5 ns
+     - -0.6 to -0.4 ns
+     - 0.289 ns, 0.2 to 0.4 ns
+
+The port clock must drift against the core clock for the phases to spread.
+Clocks that are locked to each other meet only a few phases, five at
+10 Mb/s and 25 at 100 Mb/s when the ratios are exact, and a run of frames
+spaced by whole microseconds can meet only one or two. The error of each
+frame then still holds, but the mean moves by up to half a core period.
+
+While the time base slews, the time of day advances faster or slower than
+the residence counter. The slew steps of the window between the SFD instant
+and the capture are taken off with the compensation. The window lasts the two
+receive cycles and the synchronizer, on average 8.64 core cycles at
+1 Gb/s, 33.22 at 100 Mb/s and 309.70 at 10 Mb/s. The timestamp is then the
+time of day of the SFD instant, and the slew adds an error below one slew
+step (TB_SLEW_RATE) with a zero mean. A step in the window is not taken
+off. The timestamp then gives the SFD instant in the time of day after the
+step, with the new epoch.
+
 Transmit patch and egress reports
 ---------------------------------
 
