@@ -937,7 +937,12 @@ and the capture are taken off with the compensation. The window lasts the two
 receive cycles and the synchronizer, on average 8.64 core cycles at
 1 Gb/s, 33.22 at 100 Mb/s and 309.70 at 10 Mb/s. The timestamp is then the
 time of day of the SFD instant, and the slew adds an error below one slew
-step (TB_SLEW_RATE) with a zero mean. A step in the window is not taken
+step (TB_SLEW_RATE) with a zero mean. Each ring port keeps the changes of
+the slew step for its window, at most eight of them. A slew makes at most
+three (its start, its last step and its end) and a TB_SLEW_RATE write
+during a slew one more, so any two slews that start within the window are
+taken off exactly. Software must not start a third within 0.8 us of the
+first while a port runs at 10 Mb/s. A step in the window is not taken
 off. The timestamp then gives the SFD instant in the time of day after the
 step, with the new epoch.
 
@@ -1049,14 +1054,23 @@ the instants are k x period again from the next second boundary or step.
 ``bnt_pulse_gen`` works on ``o_next`` of ``bnt_time_base``, the value that
 ``o_now`` will show in the next cycle, so both outputs are registered and
 still change in the cycle whose time of day reaches the edge. Only the
-nanoseconds, sub-nanoseconds and epoch are used.
+nanoseconds and sub-nanoseconds are used, together with a flag of the time
+base that marks the first stepped value of ``o_next``.
 
 Step
-  A change of the step epoch is treated as a step. This includes the start
-  of a slew, which changes the epoch too. In the first cycle that shows the
-  new epoch (the step cycle) both outputs are low, so a step ends a pulse
-  that is high. Instants up to and including the time of the step cycle
-  give no pulse.
+  A step is a register STEP or a servo step. In the first cycle that shows
+  the stepped time (the step cycle) both outputs are low, so a step ends a
+  pulse that is high. Instants up to and including the time of the step
+  cycle give no pulse.
+
+Slew
+  A slew is no step, although its start changes the step epoch too. The
+  time of day runs forward through a slew and only faster or slower, so a
+  slew neither ends a pulse that is high nor re-aims the sampling
+  generator. Each instant rises in the first cycle that reaches it, as
+  without a slew, and a pulse falls in the first cycle that reaches its
+  instant plus PULSE_WIDTH ns of the time of day. A slew therefore makes a
+  pulse longer or shorter in real time by the slew over its width.
 
 1PPS after a step
   Only a second entered through its boundary gives a 1PPS pulse. A step

@@ -8,6 +8,7 @@ module bnt_pulse_gen
     input  bnt_cfg_pkg::cfg_t i_cfg,
     input  tstamp_t           i_next,         // the time base output of the next cycle
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              i_next_step,    // i_next is the first stepped time
     output logic              o_pps,
     output logic              o_sample_pulse
 );
@@ -31,26 +32,24 @@ module bnt_pulse_gen
   // ---------------------------------------------------------------------------
   // STEP AND BOUNDARY
   // ---------------------------------------------------------------------------
-  // A change of the epoch is a step. Reset counts as one, so the sampling generator
-  // is aimed by the same path.
-  logic  [EPOCH_W-1:0] epoch_r;
-  logic  [   NS_W-1:0] ns_prev_r;
-  logic                aim_req_r;
-  logic                step;
-  logic                wrap;  // a second boundary without a step
-  time_t               now_next;
+  // Only a step re-aims. A slew start changes the epoch as well, but the time of day
+  // runs on forward through a slew, so the pending instants stay valid. Reset counts as
+  // a step, so the sampling generator is aimed by the same path.
+  logic  [NS_W-1:0] ns_prev_r;
+  logic             aim_req_r;
+  logic             step;
+  logic             wrap;  // a second boundary without a step
+  time_t            now_next;
 
   assign now_next = {i_next.tod.ns, i_next.tod.subns};
-  assign step     = aim_req_r || (i_next.epoch != epoch_r);
+  assign step     = aim_req_r || i_next_step;
   assign wrap     = !step && (i_next.tod.ns < ns_prev_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      epoch_r   <= '0;
       ns_prev_r <= '0;
       aim_req_r <= 1'b1;
     end else begin
-      epoch_r   <= i_next.epoch;
       ns_prev_r <= i_next.tod.ns;
       aim_req_r <= 1'b0;
     end
@@ -261,6 +260,12 @@ module bnt_pulse_gen
 `ifndef SYNTHESIS
   a_next_in_second :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_next.tod.ns < NS_PER_SEC[NS_W-1:0]);
+  // Without a step the time of day only moves back at a second boundary, which is why a
+  // slew needs no re-aim.
+  a_back_only_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !step && (i_next.tod.ns < ns_prev_r)
+    |-> (ns_prev_r - i_next.tod.ns) > NS_PER_SEC[NS_W-1:0] - MIN_PERIOD_NS);
   a_one_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {dividing_r, gap_phase_r, load_phase_r, sum_phase_r, live_r}

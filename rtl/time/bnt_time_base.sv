@@ -10,6 +10,7 @@ module bnt_time_base
     input  bnt_ptp_pkg::servo_tb_t                     i_servo,
     output tstamp_t                                    o_now,
     output tstamp_t                                    o_next,        // o_now of the next cycle
+    output logic                                       o_next_step,   // o_next is stepped
     output logic                   [ ADDEND_INT_W-1:0] o_addend_int,  // addend in force
     output logic                   [ADDEND_FRAC_W-1:0] o_addend_frac
 );
@@ -401,9 +402,12 @@ module bnt_time_base
   // EPOCH
   // ---------------------------------------------------------------------------
   // Bumps travel with the event, so the new epoch shows with the first stepped or
-  // slewed value.
+  // slewed value. Steps also travel in a pipe of their own, because a slew start
+  // changes the epoch too.
   logic [EPOCH_PIPE-1:0] epoch_pipe_r;
   logic [EPOCH_PIPE-1:0] epoch_pipe_nxt;
+  logic [EPOCH_PIPE-1:0] step_pipe_r;
+  logic [EPOCH_PIPE-1:0] step_pipe_nxt;
   logic [   EPOCH_W-1:0] epoch_r;
 
   always_comb begin
@@ -411,14 +415,19 @@ module bnt_time_base
     epoch_pipe_nxt[STEP_EPOCH_AT-1] |= i_cfg.tb_step;
     epoch_pipe_nxt[ADJUST_EPOCH_AT-1] |= inject;
     epoch_pipe_nxt[SLEW_EPOCH_AT-1] |= slew_start;
+    step_pipe_nxt = step_pipe_r >> 1;
+    step_pipe_nxt[STEP_EPOCH_AT-1] |= i_cfg.tb_step;
+    step_pipe_nxt[ADJUST_EPOCH_AT-1] |= inject;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       epoch_pipe_r <= '0;
+      step_pipe_r  <= '0;
       epoch_r      <= '0;
     end else begin
       epoch_pipe_r <= epoch_pipe_nxt;
+      step_pipe_r <= step_pipe_nxt;
       epoch_r <= epoch_r + EPOCH_W'(epoch_pipe_r[0]);
     end
   end
@@ -437,6 +446,7 @@ module bnt_time_base
   assign o_next.tod.ns    = ns_r;
   assign o_next.tod.subns = frac_d_r;
   assign o_next.epoch     = epoch_r + EPOCH_W'(epoch_pipe_r[0]);
+  assign o_next_step      = step_pipe_r[0];
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -456,6 +466,8 @@ module bnt_time_base
     i_servo.step |-> (i_servo.adjust_ns >= 0 && i_servo.adjust_ns < 48'(NS_PER_SEC)));
   a_inject_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inject |-> (inject_r == '0));
+  a_step_changes_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_pipe_r[0] |-> epoch_pipe_r[0]);
   a_one_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (inject_r[0] || inject_r[1]) |-> !(adj_wrap_r && ns_wrap_r));
