@@ -99,6 +99,8 @@ package bnt_pkg;
   localparam logic [31:0] NS_PER_SEC = 32'd1_000_000_000;
   // Nominal core period 2.604166 ns in 2^-16 ns, used for fixed delay compensation
   localparam logic [31:0] CORE_PERIOD_CF = 32'd170_667;
+  // Slew part of one time of day increment, signed, in 2^-16 ns
+  localparam int SLEW_INC_W = 18;
 
   typedef logic [RTIME_W-1:0] rtime_t;
 

@@ -7,23 +7,24 @@ module bnt_rx_parser
     parameter port_e PORT = PORT_A,
     parameter int    TS_DEPTH = 4
 ) (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  rx_word_t           i_word,
-    input  logic               i_word_fire,
-    input  logic               i_sfd,
-    input  tstamp_t            i_now,
-    input  speed_e             i_speed,
-    input  logic        [31:0] i_rx_latency,
-    output hdr_rec_t           o_hdr,
-    output logic               o_hdr_valid,
-    output eof_rec_t           o_eof,
-    output logic               o_eof_valid,
-    output ptp_fields_t        o_ptp,
-    output logic               o_ptp_valid,
-    output ptp_body_t          o_ptp_body,
-    output logic               o_ptp_body_valid,
-    output port_ev_t           o_ev
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  rx_word_t                     i_word,
+    input  logic                         i_word_fire,
+    input  logic                         i_sfd,
+    input  tstamp_t                      i_now,
+    input  logic signed [SLEW_INC_W-1:0] i_slew_ahead,      // slew in i_now two cycles on
+    input  speed_e                       i_speed,
+    input  logic        [          31:0] i_rx_latency,
+    output hdr_rec_t                     o_hdr,
+    output logic                         o_hdr_valid,
+    output eof_rec_t                     o_eof,
+    output logic                         o_eof_valid,
+    output ptp_fields_t                  o_ptp,
+    output logic                         o_ptp_valid,
+    output ptp_body_t                    o_ptp_body,
+    output logic                         o_ptp_body_valid,
+    output port_ev_t                     o_ev
 );
 
   // Words of one port fire at most once per TDM round; records and the timestamp
@@ -57,9 +58,28 @@ module bnt_rx_parser
   localparam logic [31:0] SYNC_CF = (5 * CORE_PERIOD_CF) / 2;
   localparam logic [31:0] CAPTURE_CF = 32'd0;  // i_now taken in the pulse cycle
 
+  // SLEW WINDOW CONSTANTS
+  // The same delay in core cycles, as whole cycles and a fraction in 2^-8, for the
+  // slew taken off with it: 16 ns / T + 2.5 = 8.64, 33.22 and 309.70 cycles.
+  localparam int WINDOW_W = 9;
+  localparam int WEIGHT_W = 8;
+  localparam logic [WINDOW_W-1:0] WINDOW_1000 = 9'd8;
+  localparam logic [WINDOW_W-1:0] WINDOW_100 = 9'd33;
+  localparam logic [WINDOW_W-1:0] WINDOW_10 = 9'd309;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_1000 = 8'd165;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_100 = 8'd56;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_10 = 8'd179;
+  localparam int SLEW_SUM_W = SLEW_INC_W + WINDOW_W + 1;
+  localparam int TOD_COMP_W = NS_W + SUBNS_W;
+  localparam int CHANGE_DEPTH = 8;  // slew changes held for the window
+  localparam int CHANGE_PTR_W = $clog2(CHANGE_DEPTH) + 1;
+  localparam int STAMP_W = WINDOW_W + 1;
+
   typedef struct packed {
-    logic [FNUM_W-1:0] label;
-    tstamp_t           now;
+    logic [FNUM_W-1:0]     label;
+    tstamp_t               now;
+    logic [31:0]           tod_comp;  // compensation of the time of day, slew included
+    logic [TOD_COMP_W-1:0] tod_wrap;  // one second less it
   } ts_entry_t;
 
   function automatic logic [7:0] get_byte(logic [HDR_WORDS-1:0][WORD_W-1:0] words, int index);
@@ -293,6 +313,150 @@ module bnt_rx_parser
   end
 
   // ---------------------------------------------------------------------------
+  // COMPENSATION AND SLEW WINDOW
+  // ---------------------------------------------------------------------------
+  logic        [          31:0] comp_fixed;
+  logic        [          31:0] comp_r;
+  logic        [TOD_COMP_W-1:0] comp_wrap_r;
+  logic        [          31:0] tod_comp_r;
+  logic        [TOD_COMP_W-1:0] tod_wrap_r;
+  logic signed [SLEW_SUM_W-1:0] slew_sum;
+
+  always_comb begin
+    if (PORT == PORT_C) begin
+      comp_fixed = CAPTURE_CF;
+    end else begin
+      unique case (i_speed)
+        SPEED_100: comp_fixed = MAC_CF_100 + SYNC_CF + CAPTURE_CF;
+        SPEED_10:  comp_fixed = MAC_CF_10 + SYNC_CF + CAPTURE_CF;
+        default:   comp_fixed = MAC_CF_1000 + SYNC_CF + CAPTURE_CF;
+      endcase
+    end
+  end
+
+  // One second less the compensation, for a result that wraps below zero ns. Both
+  // values follow quasi-static settings, so the extra register stage is harmless.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      comp_r      <= '0;
+      comp_wrap_r <= '0;
+    end else begin
+      comp_r      <= comp_fixed + ((PORT == PORT_C) ? 32'd0 : i_rx_latency);
+      comp_wrap_r <= {NS_PER_SEC[NS_W-1:0], {SUBNS_W{1'b0}}} - {14'd0, comp_r};
+    end
+  end
+
+  // The time of day also takes off the slew of the window, which the time base adds on
+  // top of the addend. The slew changes rarely, so its changes are kept with their
+  // cycle and replayed when they leave the window. The sum never reaches the
+  // compensation, because a slew step is below the addend.
+  if (PORT == PORT_C) begin : g_no_slew
+    /* verilator lint_off UNUSEDSIGNAL */  // the interlink has no synchronizer window
+    logic signed [SLEW_INC_W-1:0] slew_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign slew_unused = i_slew_ahead;
+    assign slew_sum    = '0;
+  end else begin : g_slew
+    typedef struct packed {
+      logic [STAMP_W-1:0]           stamp;
+      logic signed [SLEW_INC_W-1:0] slew;
+    } change_t;
+
+    change_t     [CHANGE_DEPTH-1:0] change_mem_r;
+    logic        [CHANGE_PTR_W-1:0] change_wr_r;
+    logic        [CHANGE_PTR_W-1:0] change_rd_r;
+    logic        [CHANGE_PTR_W-1:0] change_level;
+    change_t                        change_head;
+    logic                           change_push;
+    logic                           change_pop;
+    logic        [     STAMP_W-1:0] head_age;  // cycles since the head change
+    logic        [     STAMP_W-1:0] cycle_r;
+    logic        [    WINDOW_W-1:0] window;
+    logic        [    WEIGHT_W-1:0] weight;
+    logic signed [  SLEW_SUM_W-1:0] weight_wide;
+    speed_e                         window_speed_r;
+    logic                           flush;
+    logic signed [  SLEW_INC_W-1:0] slew_last_r;  // i_slew_ahead of the last cycle
+    logic signed [  SLEW_INC_W-1:0] slew_out;  // i_slew_ahead of a window ago
+    logic signed [  SLEW_INC_W-1:0] slew_out_r;
+    logic signed [  SLEW_SUM_W-1:0] window_sum_r;
+    logic signed [  SLEW_SUM_W-1:0] edge_part_r;  // the fraction of the next older cycle
+
+    always_comb begin
+      unique case (i_speed)
+        SPEED_100: begin
+          window = WINDOW_100;
+          weight = WEIGHT_100;
+        end
+        SPEED_10: begin
+          window = WINDOW_10;
+          weight = WEIGHT_10;
+        end
+        default: begin
+          window = WINDOW_1000;
+          weight = WEIGHT_1000;
+        end
+      endcase
+    end
+
+    assign weight_wide  = SLEW_SUM_W'(weight);
+    assign flush        = i_speed != window_speed_r;
+    assign change_level = change_wr_r - change_rd_r;
+    assign change_head  = change_mem_r[change_rd_r[CHANGE_PTR_W-2:0]];
+    assign change_push  = !flush && i_slew_ahead != slew_last_r;
+    assign head_age     = cycle_r - change_head.stamp;
+    assign change_pop   = change_level != '0 && head_age == STAMP_W'(window);
+    assign slew_out     = change_pop ? change_head.slew : slew_out_r;
+
+    always_ff @(posedge i_clk) begin
+      if (change_push) begin
+        change_mem_r[change_wr_r[CHANGE_PTR_W-2:0]] <= '{stamp: cycle_r, slew: i_slew_ahead};
+      end
+    end
+
+    // A new speed starts an empty window.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || flush) begin
+        change_wr_r  <= '0;
+        change_rd_r  <= '0;
+        slew_last_r  <= '0;
+        slew_out_r   <= '0;
+        window_sum_r <= '0;
+        edge_part_r  <= '0;
+      end else begin
+        change_wr_r  <= change_wr_r + CHANGE_PTR_W'(change_push);
+        change_rd_r  <= change_rd_r + CHANGE_PTR_W'(change_pop);
+        slew_last_r  <= i_slew_ahead;
+        slew_out_r   <= slew_out;
+        window_sum_r <= window_sum_r + SLEW_SUM_W'(i_slew_ahead) - SLEW_SUM_W'(slew_out);
+        edge_part_r  <= (SLEW_SUM_W'(slew_out_r) * weight_wide) >>> WEIGHT_W;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cycle_r        <= '0;
+        window_speed_r <= SPEED_1000;
+      end else begin
+        cycle_r        <= cycle_r + 1'b1;
+        window_speed_r <= i_speed;
+      end
+    end
+
+    assign slew_sum = window_sum_r + edge_part_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tod_comp_r <= '0;
+      tod_wrap_r <= '0;
+    end else begin
+      tod_comp_r <= comp_r + 32'(slew_sum);
+      tod_wrap_r <= comp_wrap_r - TOD_COMP_W'(slew_sum);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // SFD TIMESTAMP QUEUE AND PAIRING
   // ---------------------------------------------------------------------------
   ts_entry_t [TS_DEPTH-1:0] ts_mem_r;
@@ -338,7 +502,12 @@ module bnt_rx_parser
 
   always_ff @(posedge i_clk) begin
     if (ts_push) begin
-      ts_mem_r[ts_wr_r[TS_PTR_W-2:0]] <= '{label: sfd_count_r, now: i_now};
+      ts_mem_r[ts_wr_r[TS_PTR_W-2:0]] <= '{
+          label: sfd_count_r,
+          now: i_now,
+          tod_comp: tod_comp_r,
+          tod_wrap: tod_wrap_r
+      };
     end
   end
 
@@ -359,10 +528,9 @@ module bnt_rx_parser
   // ---------------------------------------------------------------------------
   localparam int NS_LOW_W = 32 - SUBNS_W;  // ns bits in the low half
 
-  logic    [             31:0] comp_fixed;
-  logic    [             31:0] comp_r;
-  logic    [ NS_W+SUBNS_W-1:0] comp_wrap_r;
   tstamp_t                     raw_r;
+  logic    [             31:0] raw_tod_comp_r;
+  logic    [ NS_W+SUBNS_W-1:0] raw_tod_wrap_r;
   logic                        raw_valid_r;
   logic                        raw_ok_r;
   logic    [             31:0] rtime_low_r;
@@ -391,34 +559,12 @@ module bnt_rx_parser
   logic                        ts_ready_r;
   logic                        mismatch_r;
 
-  always_comb begin
-    if (PORT == PORT_C) begin
-      comp_fixed = CAPTURE_CF;
-    end else begin
-      unique case (i_speed)
-        SPEED_100: comp_fixed = MAC_CF_100 + SYNC_CF + CAPTURE_CF;
-        SPEED_10:  comp_fixed = MAC_CF_10 + SYNC_CF + CAPTURE_CF;
-        default:   comp_fixed = MAC_CF_1000 + SYNC_CF + CAPTURE_CF;
-      endcase
-    end
-  end
-
-  // One second less the compensation, for a result that wraps below zero ns. Both
-  // values follow quasi-static settings, so the extra register stage is harmless.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      comp_r      <= '0;
-      comp_wrap_r <= '0;
-    end else begin
-      comp_r      <= comp_fixed + ((PORT == PORT_C) ? 32'd0 : i_rx_latency);
-      comp_wrap_r <= {NS_PER_SEC[NS_W-1:0], {SUBNS_W{1'b0}}} - {14'd0, comp_r};
-    end
-  end
-
   // Stage 0: the paired capture
   always_ff @(posedge i_clk) begin
     if (sof_fire) begin
-      raw_r <= ts_mem_r[ts_rd_r[TS_PTR_W-2:0]+pair_index[TS_PTR_W-2:0]].now;
+      raw_r          <= ts_mem_r[ts_rd_r[TS_PTR_W-2:0]+pair_index[TS_PTR_W-2:0]].now;
+      raw_tod_comp_r <= ts_mem_r[ts_rd_r[TS_PTR_W-2:0]+pair_index[TS_PTR_W-2:0]].tod_comp;
+      raw_tod_wrap_r <= ts_mem_r[ts_rd_r[TS_PTR_W-2:0]+pair_index[TS_PTR_W-2:0]].tod_wrap;
     end
   end
 
@@ -430,14 +576,14 @@ module bnt_rx_parser
       rtime_high_r <= raw_r.rtime[RTIME_W-1:32];
       rtime_high_dec_r <= raw_r.rtime[RTIME_W-1:32] - 1'b1;
       {tod_borrow_r, tod_low_r} <= {1'b0, raw_r.tod.ns[NS_LOW_W-1:0], raw_r.tod.subns}
-          - {1'b0, comp_r};
+          - {1'b0, raw_tod_comp_r};
       tod_high_r <= raw_r.tod.ns[NS_W-1:NS_LOW_W];
       tod_high_dec_r <= raw_r.tod.ns[NS_W-1:NS_LOW_W] - 1'b1;
       tod_high_zero_r <= raw_r.tod.ns[NS_W-1:NS_LOW_W] == '0;
       {wrap_carry_r, wrap_low_r} <= {1'b0, raw_r.tod.ns[NS_LOW_W-1:0], raw_r.tod.subns}
-          + {1'b0, comp_wrap_r[31:0]};
-      wrap_high_r <= raw_r.tod.ns[NS_W-1:NS_LOW_W] + comp_wrap_r[NS_W+SUBNS_W-1:32];
-      wrap_high_inc_r <= raw_r.tod.ns[NS_W-1:NS_LOW_W] + comp_wrap_r[NS_W+SUBNS_W-1:32] + 1'b1;
+          + {1'b0, raw_tod_wrap_r[31:0]};
+      wrap_high_r <= raw_r.tod.ns[NS_W-1:NS_LOW_W] + raw_tod_wrap_r[NS_W+SUBNS_W-1:32];
+      wrap_high_inc_r <= raw_r.tod.ns[NS_W-1:NS_LOW_W] + raw_tod_wrap_r[NS_W+SUBNS_W-1:32] + 1'b1;
       sec_r <= raw_r.tod.sec;
       sec_dec_r <= raw_r.tod.sec - 1'b1;
       epoch_r <= raw_r.epoch;
@@ -796,6 +942,18 @@ module bnt_rx_parser
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_ev.rx_wrong_lan && !o_ev.rx_own_drop && !o_ev.rx_adm_drop && !o_ev.tx_frames
     && !o_ev.tx_underrun && !o_ev.tx_tail_drop && !o_ev.tx_bad);
+
+  // A slew change that finds the store full would be lost. The store holds eight, and
+  // one slew makes at most three changes.
+  if (PORT != PORT_C) begin : g_slew_checks
+    a_change_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_slew.change_push
+      |-> g_slew.change_level < CHANGE_PTR_W'(CHANGE_DEPTH) || g_slew.change_pop);
+    a_change_in_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_slew.change_level != '0 |-> g_slew.head_age <= STAMP_W'(g_slew.window));
+  end
 `endif
 
 endmodule

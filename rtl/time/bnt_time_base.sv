@@ -11,6 +11,7 @@ module bnt_time_base
     output tstamp_t                                    o_now,
     output tstamp_t                                    o_next,        // o_now of the next cycle
     output logic                                       o_next_step,   // o_next is stepped
+    output logic signed            [   SLEW_INC_W-1:0] o_slew_ahead,  // slew, 2 cycles early
     output logic                   [ ADDEND_INT_W-1:0] o_addend_int,  // addend in force
     output logic                   [ADDEND_FRAC_W-1:0] o_addend_frac
 );
@@ -220,6 +221,33 @@ module bnt_time_base
 
   assign o_addend_int  = addend_int_r;
   assign o_addend_frac = addend_frac_r;
+
+  // ---------------------------------------------------------------------------
+  // SLEW PART OF THE INCREMENT
+  // ---------------------------------------------------------------------------
+  // The receive parsers take the slew of the synchronizer window off their timestamps.
+  // The slew part leaves here two cycles before o_now shows it, which gives them the
+  // time to fold it into their compensation.
+  logic signed [SLEW_INC_W-1:0] slew_part_r;
+  logic signed [SLEW_INC_W-1:0] slew_ahead_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slew_part_r  <= '0;
+      slew_ahead_r <= '0;
+    end else begin
+      if (inject || i_cfg.tb_step) begin
+        slew_part_r <= '0;
+      end else if (slew_neg_step_r) begin
+        slew_part_r <= -SLEW_INC_W'(slew_step_r);
+      end else begin
+        slew_part_r <= SLEW_INC_W'(slew_step_r);
+      end
+      slew_ahead_r <= slew_part_r;
+    end
+  end
+
+  assign o_slew_ahead = slew_ahead_r;
 
   // ---------------------------------------------------------------------------
   // STEP SEQUENCE
