@@ -1021,8 +1021,8 @@ specification.
 Transparent clock
 -----------------
 
-``bnt_tc`` keeps a table of 32 PTP contexts in flops, one for each event
-message in flight: Sync and Delay_Req from A, B and C, and the event messages
+``bnt_tc`` keeps a table of 32 PTP contexts, one for each event message in
+flight: Sync and Delay_Req from A, B and C, and the event messages
 of the generator. Each ingress port, the generator included, holds one
 pre-allocated free entry. An event frame with a valid ingress timestamp takes
 the entry of its port at its header record, and every copy of the frame
@@ -1038,10 +1038,73 @@ correction that does not depend on the egress:
 in 2^-16 ns modulo 2^64, where the interlink has zero link delay and
 asymmetry. The transmit path of each copy reads the entry and writes
 cf = base + egress time. The entry is freed when the buffer frees the frame,
-or at once if the frame was not admitted. Because the buffer can free a short
-frame before its copy has left the MAC, an entry whose egress report a
-transmit path still owes (``i_report_owed`` with that entry on
-``i_patch_ctx``) is freed only after the report.
+or at once if the frame was not admitted, and it is handed out again only
+under the reuse rule below.
+
+Context reuse
+  An entry is never handed out again while a report against it can still
+  arrive. The buffer can free a short frame before its copies have left the
+  transmit paths. A cut-through runt of 3 to 5 words, for example, is read
+  whole and freed while its first word still waits in front of the patch
+  stage behind an earlier frame. Every transmit path therefore holds, on
+  ``o_ctx_hold``, one bit for each entry that one of its copies carries. A
+  copy holds its entry from the cycle in which its first word is presented
+  at the path's input until its report has been given, or until the patch
+  stage has let it go without a report (no context, port disabled or
+  crossing inactive, MAC drop before the start). The egress queue presents
+  the first word of a copy before it reads the copy's last word, and the
+  buffer frees a frame only after its last copy was read whole, so every
+  copy that can still report holds its entry when the free arrives.
+
+  An entry whose frame was freed or not admitted waits while any path holds
+  it, while a two-step report against it is in the Follow_Up stage, and
+  while that stage waits on it. It is then released, one entry per cycle,
+  and only after its release can the pre-allocation pick it again. Every
+  report must name an entry that its path held in the cycle before, and no
+  path may start to hold an entry that is not owned.
+
+Table storage and read ports
+  Each entry has its control state in flops: allocation, ownership, the
+  frame handle for the free, readiness, the frame end and its status, the
+  owed reports, the operation, ingress port, messageType, header offset and
+  logMessageInterval. Its data are kept in a 1R1W register file of 32 words
+  behind the RAM wrapper, in two parts written at different times:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 20 40 40
+
+     * - Part
+       - Fields
+       - Written by
+     * - base
+       - base, Follow_Up base (base less the Sync's cf)
+       - fill, fold, generator take
+     * - origin
+       - origin, Sync key (domainNumber, sourcePortIdentity, sequenceId)
+       - frame end, fold, generator take
+
+  PTP event messages come at most once per minimum frame time per port, so
+  the table has one staged read port shared by time slot instead of a port
+  per reader. A slot repeats every four core cycles: one slot each for the
+  patch reads of A, B and C, and one for the transparent clock itself, which
+  takes a waiting fold first and otherwise a waiting Follow_Up request. A
+  read gives the entry's control state as it was in its slot cycle and both
+  data parts two cycles later, so a patch read answers the context shown on
+  ``i_patch_ctx`` at most six cycles after it appears there, and the
+  transmit path keeps the patch word back until then.
+
+  Each part has one write port. The fill and end writes of each ingress
+  port, the fold write and the generator take each wait in a register of
+  their own and are served in turn. An entry is made ready only in the
+  cycle in which its base write lands, and its frame end is marked known
+  only when its origin write has landed. A fold makes the entry not ready
+  in the cycle of its request, before its read. A read whose entry was not
+  ready in its slot cycle gives ``ready`` low to the patch stage, and a
+  Follow_Up request reads an entry only when it is ready and its frame end
+  is known, so no reader sees a base or origin that a pending write is
+  about to replace. The held slots keep their own flops, because their
+  match compares every slot with each Follow_Up in one cycle.
 
 - Forwarded event message: cf + (egress - ingress) + ingress link delay.
 - Own one-step Sync: originTimestamp is the egress time of day and cf its
@@ -1093,8 +1156,10 @@ Two-step egress port
     carry the whole correction.
 
   A report of a cut-through Sync waits until the Sync's own end has been
-  received, and no Follow_Up is asked for if that Sync ended bad. Requests
-  of the three ports are queued, four per port, and served in turn.
+  received, and no Follow_Up is asked for if that Sync ended bad. A report
+  also waits while its entry is not ready, so a request that meets a fold of
+  its Sync in flight always carries the folded base. Requests of the three
+  ports are queued, four per port, and served in turn.
 
 The counter events of the transparent clock are listed below. Events of
 several ports in one cycle are all counted.
