@@ -948,6 +948,85 @@ module tb_tc;
     expect_free(ctx);
   endtask
 
+  // A Follow_Up request whose entry read falls in any cycle around the fold of its
+  // Sync carries the folded base; only a read before the fold request may see the
+  // base without the Follow_Up's cf.
+  localparam int FOLD_SWEEP = 12;
+
+  task automatic test_fold_window();
+    frame_t          sync_f;
+    frame_t          fu_f;
+    ptp_ctx_t        ctx;
+    bit              took;
+    longint          fold_cycle;
+    longint          report_cycle;
+    logic     [63:0] out_rtime;
+    logic     [63:0] folded;
+    logic     [63:0] unfolded;
+    sync_sample_t    samples[$];
+
+    gen_q.delete();
+    for (int k = 0; k < FOLD_SWEEP; k++) begin
+      sync_f = make_frame(PORT_A, PTP_SYNC, 1'b1, 16'(1200 + k));
+      send_event(sync_f, handle_t'(330 + k), ctx, took);
+      park(ctx, make_event(handle_t'(330 + k)));
+      fu_f = sync_f;
+      fu_f.msg = PTP_FOLLOW_UP;
+      fu_f.two_step = 1'b0;
+      fu_f.cf = 64'h0000_0000_0777_0000 + 64'(k);
+      out_rtime = sync_f.rtime + 64'd4_000_000 + 64'(k);
+      folded = link_asym(PORT_A) - sync_f.rtime + fu_f.cf + out_rtime;
+      unfolded = link_asym(PORT_A) - sync_f.rtime + out_rtime;
+      fold_cycle = -1;
+      report_cycle = -1;
+      fork
+        send_follow_up(fu_f);
+        begin
+          @(posedge clk iff ptp_valid[0]);
+          step(k);
+          report[1] = '{ctx: ctx, port: PORT_B, two_step: 1'b1, ts: '0};
+          report[1].ts.rtime = out_rtime;
+          report_valid[1] = 1'b1;
+          report_cycle = cycle;
+          step();
+          report_valid[1] = 1'b0;
+        end
+        begin
+          // fold_valid as sampled at this edge, so cycle still names its cycle
+          @(posedge clk iff u_dut.fold_valid[0]);
+          fold_cycle = cycle;
+        end
+      join
+      step(12);
+      check(fold_cycle >= 0 && report_cycle >= 0, "fold window: no fold or no report");
+      check(gen_q.size() == 1, $sformatf(
+            "fold window %0d: %0d Follow_Up requests, expected 1", k, gen_q.size()));
+      $display("fold window: request read %0d cycles after the fold request",
+               report_cycle + 1 - fold_cycle);
+      if (gen_q.size() == 1) begin
+        // the request reads the entry in the cycle after its report
+        if (report_cycle + 1 >= fold_cycle) begin
+          check(gen_q[0].cf == folded, $sformatf(
+                "fold window: read %0d cycles after the fold request, cf %h, expected %h",
+                report_cycle + 1 - fold_cycle, gen_q[0].cf, folded));
+        end else begin
+          check(gen_q[0].cf == folded || gen_q[0].cf == unfolded, $sformatf(
+                "fold window: read before the fold request, cf %h", gen_q[0].cf));
+        end
+      end
+      gen_q.delete();
+      check(unpark_q.size() == 1, "fold window: held Sync not released");
+      unpark_q.delete();
+      unpark_cycle_q.delete();
+      samples.push_back(expected_sample(sync_f, 1'b1, fu_f));
+      expect_samples(samples, "fold window");
+      samples.delete();
+      free_frame(handle_t'(330 + k));
+      step(6);
+      free_q.delete();
+    end
+  endtask
+
   // Nothing stays allocated once every frame is freed.
   task automatic check_idle();
     step(10);
@@ -1016,10 +1095,12 @@ module tb_tc;
     test_report_cancel();
     test_edges();
     test_report_owed();
+    test_fold_window();
     check_idle();
 
     step(10);
-    check(n_samples == 16, $sformatf("%0d servo samples, expected 16", n_samples));
+    check(n_samples == 16 + FOLD_SWEEP, $sformatf(
+          "%0d servo samples, expected %0d", n_samples, 16 + FOLD_SWEEP));
     check(n_fu_unmatched == 1, $sformatf("fu_unmatched counted %0d, expected 1", n_fu_unmatched));
     check(n_fu_timeout == 2 + NUM_HELD - 3, $sformatf(
           "fu_timeout counted %0d, expected %0d", n_fu_timeout, 2 + NUM_HELD - 3));

@@ -183,6 +183,7 @@ module bnt_tc_ctx
 
   // read ports
   ptp_patch_t   [ NUM_EGRESS-1:0]      patch_r;
+  logic         [ NUM_EGRESS-1:0]      view_fold;
 
   // ---------------------------------------------------------------------------
   // PRE-ALLOCATION
@@ -670,9 +671,22 @@ module bnt_tc_ctx
 
   assign o_patch = patch_r;
 
+  // A fold in its request cycle has not cleared ready_r yet, so it is taken off here.
+  always_comb begin
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      view_fold[p] = 1'b0;
+      for (int q = 0; q < NUM_EGRESS; q++) begin
+        if (i_fold_valid[q] && (i_fold[q].ctx == i_view_ctx[p])) begin
+          view_fold[p] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NUM_EGRESS; p++) begin
       o_view[p].owned        = owned_r[i_view_ctx[p]];
+      o_view[p].ready        = ready_r[i_view_ctx[p]] && !view_fold[p];
       o_view[p].origin_known = known_r[i_view_ctx[p]];
       o_view[p].bad          = bad_r[i_view_ctx[p]];
       o_view[p].in_port      = in_port_r[i_view_ctx[p]];
@@ -723,6 +737,13 @@ module bnt_tc_ctx
     a_fill_owned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         f2_valid_r[p] |-> owned_r[f2_ctx_r[p]]);
+    for (genvar q = 0; q < NUM_EGRESS; q++) begin : g_view_fold
+      a_view_ready_no_fold :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          o_view[p].ready |-> !(i_fold_valid[q] && (i_fold[q].ctx == i_view_ctx[p]))
+          && !(v_valid_r[q] && (v_ctx_r[q] == i_view_ctx[p]))
+          && !(w_valid_r[q] && (w_ctx_r[q] == i_view_ctx[p])));
+    end
   end
 `endif
 

@@ -66,15 +66,16 @@ module bnt_tc_fu
   // REPORT
   // ---------------------------------------------------------------------------
   // A cut-through Sync can leave before its own end, so the report waits until the
-  // entry holds the origin. It is dropped if the Sync ended bad, or if the entry is
-  // freed meanwhile.
+  // entry holds the origin. It also waits while a fold of the entry is in flight, so
+  // that it never reads the base from before the fold. It is dropped if the Sync ended
+  // bad, or if the entry is freed meanwhile.
   always_comb begin
     for (int p = 0; p < NUM_EGRESS; p++) begin
       o_view_ctx[p] = r1_ctx_r[p];
       r1_drop[p] = (i_ctx_free_valid && (i_ctx_free == r1_ctx_r[p])) || !i_view[p].owned
           || (i_view[p].in_port == PORT_LOCAL) || (i_view[p].msg_type != PTP_SYNC)
           || (i_view[p].origin_known && i_view[p].bad);
-      r1_go[p] = r1_valid_r[p] && !r1_drop[p] && i_view[p].origin_known;
+      r1_go[p] = r1_valid_r[p] && !r1_drop[p] && i_view[p].origin_known && i_view[p].ready;
     end
   end
 
@@ -221,6 +222,9 @@ module bnt_tc_fu
     a_one_report_waiting :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_report_valid[p] && i_report[p].two_step) |-> !r1_valid_r[p] || r1_go[p] || r1_drop[p]);
+    a_read_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        r1_go[p] |-> i_view[p].ready && i_view[p].origin_known && i_view[p].owned);
     a_report_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_report_valid[p] |-> (i_report[p].port == port_e'(p)));

@@ -21,6 +21,7 @@ package bnt_tc_pkg;
   // Entry fields a Follow_Up request needs
   typedef struct packed {
     logic            owned;
+    logic            ready;         // no fill or fold of the base pending
     logic            origin_known;  // the frame end has been seen
     logic            bad;           // the frame ended bad
     port_e           in_port;
