@@ -319,6 +319,7 @@ module bnt_node
   logic                [ NUM_EGRESS-1:0] report_valid;
   egress_report_t      [ NUM_EGRESS-1:0] report;
   logic                [ NUM_EGRESS-1:0] report_owed;
+  logic [NUM_EGRESS-1:0][PTP_CTX_ENTRIES-1:0] ctx_hold;
   logic                [NUM_GEN_REQ-1:0] gen_valid;
   logic                [NUM_GEN_REQ-1:0] gen_ready;
   gen_req_t            [NUM_GEN_REQ-1:0] gen_req;
@@ -483,6 +484,7 @@ module bnt_node
     .i_report_valid     (report_valid),
     .i_report           (report),
     .i_report_owed      (report_owed),
+    .i_ctx_hold         (ctx_hold),
     .o_sample_valid     (sample_valid),
     .o_sample           (sample),
     .o_gen_valid        (gen_valid[GEN_REQ_TC]),
@@ -673,6 +675,7 @@ module bnt_node
       .o_report_valid   (report_valid[port]),
       .o_report         (report[port]),
       .o_report_owed    (report_owed[port]),
+      .o_ctx_hold       (ctx_hold[port]),
       .o_cut_end        (cut_end[port]),
       .o_cut_end_bad    (cut_end_bad[port]),
       .o_cut_end_sa     (cut_end_sa[port]),

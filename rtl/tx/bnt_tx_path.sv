@@ -28,6 +28,7 @@ module bnt_tx_path
     output logic                       o_report_valid,
     output egress_report_t             o_report,
     output logic                       o_report_owed,   // a report is owed for o_patch_ctx
+    output logic [PTP_CTX_ENTRIES-1:0] o_ctx_hold,      // entries a copy here can still report
     output logic                       o_cut_end,       // a cut-through copy left the path
     output logic                       o_cut_end_bad,
     output logic           [MAC_W-1:0] o_cut_end_sa,
@@ -119,6 +120,64 @@ module bnt_tx_path
   assign o_patch_ctx = out_desc.ctx;
 
   assign out_fire = o_word_valid && i_word_ready;
+
+  // ---------------------------------------------------------------------------
+  // CONTEXT HOLD
+  // ---------------------------------------------------------------------------
+  // A copy holds its context from its first word at the input until its report, or
+  // until the patch stage lets it go without one. The buffer can free a short frame
+  // while its first word still waits in front of the patch stage, so the entry must
+  // not be handed out again before then. Copies between the edit input and the patch
+  // stage are kept in order, those without a context included.
+  localparam int HOLD_DEPTH = 4;
+  localparam int HOLD_COUNT_W = $clog2(HOLD_DEPTH + 1);
+
+  logic     [  HOLD_DEPTH-1:0] hold_flag_r;  // the copy carries a context
+  ptp_ctx_t [  HOLD_DEPTH-1:0] hold_ctx_r;
+  logic     [HOLD_COUNT_W-1:0] hold_count_r;
+  ptp_ctx_t                    owed_ctx_r;
+  logic                        in_sof;
+  logic                        patch_sof;
+
+  assign in_sof    = i_word_valid && o_word_ready && i_word.sof;
+  assign patch_sof = edit_valid && edit_ready && edit_word.sof;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_count_r <= '0;
+    end else begin
+      hold_count_r <= hold_count_r + HOLD_COUNT_W'(in_sof) - HOLD_COUNT_W'(patch_sof);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (patch_sof) begin
+      owed_ctx_r <= hold_ctx_r[0];
+      for (int k = 0; k < HOLD_DEPTH - 1; k++) begin
+        hold_flag_r[k] <= hold_flag_r[k+1];
+        hold_ctx_r[k]  <= hold_ctx_r[k+1];
+      end
+    end
+    if (in_sof) begin
+      hold_flag_r[hold_count_r-HOLD_COUNT_W'(patch_sof)] <= i_desc.ctx_valid;
+      hold_ctx_r[hold_count_r-HOLD_COUNT_W'(patch_sof)]  <= i_desc.ctx;
+    end
+  end
+
+  always_comb begin
+    o_ctx_hold = '0;
+    if (i_word_valid && i_word.sof && i_desc.ctx_valid) begin
+      o_ctx_hold[i_desc.ctx] = 1'b1;
+    end
+    for (int k = 0; k < HOLD_DEPTH; k++) begin
+      if ((HOLD_COUNT_W'(k) < hold_count_r) && hold_flag_r[k]) begin
+        o_ctx_hold[hold_ctx_r[k]] = 1'b1;
+      end
+    end
+    if (o_report_owed) begin
+      o_ctx_hold[owed_ctx_r] = 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // INTERLINK SIDEBAND
@@ -305,6 +364,22 @@ module bnt_tx_path
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_hold_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_sof && !patch_sof |-> hold_count_r != HOLD_COUNT_W'(HOLD_DEPTH));
+  a_hold_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      patch_sof |-> (hold_count_r != '0) && (hold_flag_r[0] == out_desc.ctx_valid)
+      && (!out_desc.ctx_valid || (hold_ctx_r[0] == out_desc.ctx)));
+  logic [PTP_CTX_ENTRIES-1:0] hold_past_r;
+
+  always_ff @(posedge i_clk) begin
+    hold_past_r <= o_ctx_hold;
+  end
+
+  a_report_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_report_valid |-> hold_past_r[o_report.ctx]);
   a_tuser_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_word_valid && !(i_word_ready && o_word.eof) |=> $stable(
