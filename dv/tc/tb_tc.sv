@@ -51,6 +51,7 @@ module tb_tc;
   logic           [ NUM_EGRESS-1:0]                   report_valid;
   egress_report_t [ NUM_EGRESS-1:0]                   report;
   logic           [ NUM_EGRESS-1:0]                   report_owed;
+  logic           [ NUM_EGRESS-1:0][PTP_CTX_ENTRIES-1:0] ctx_hold;
   logic                                               gen_valid;
   logic                                               gen_ready;
   gen_req_t                                           gen_req;
@@ -93,6 +94,7 @@ module tb_tc;
       .i_report_valid     (report_valid),
       .i_report           (report),
       .i_report_owed      (report_owed),
+      .i_ctx_hold         (ctx_hold),
       .o_gen_valid        (gen_valid),
       .i_gen_ready        (gen_ready),
       .o_gen_req          (gen_req),
@@ -325,6 +327,24 @@ module tb_tc;
     patch_ctx[q] = ctx;
     step(2);
     value = patch[q];
+  endtask
+
+  // Reports of the ports in mask, each held by its path in the cycle before.
+  task automatic present_reports(input egress_mask_t mask);
+    for (int q = 0; q < NUM_EGRESS; q++) begin
+      if (mask[q]) begin
+        ctx_hold[q][report[q].ctx] = 1'b1;
+      end
+    end
+    step();
+    report_valid = mask;
+    for (int q = 0; q < NUM_EGRESS; q++) begin
+      if (mask[q]) begin
+        ctx_hold[q][report[q].ctx] = 1'b0;
+      end
+    end
+    step();
+    report_valid = '0;
   endtask
 
   task automatic free_frame(input handle_t handle);
@@ -716,9 +736,7 @@ module tb_tc;
       report[q] = '{ctx: ctx, port: port_e'(q), two_step: 1'b1, ts: '0};
       report[q].ts.rtime = out_rtime[q];
     end
-    report_valid = '1;
-    step();
-    report_valid = '0;
+    present_reports(3'b111);
     step(12);
     check(gen_valid, "no Follow_Up request");
     for (int i = 0; i < 6; i++) begin
@@ -758,9 +776,7 @@ module tb_tc;
 
     // a report without the step flag asks for nothing
     report[1].two_step = 1'b0;
-    report_valid[1] = 1'b1;
-    step();
-    report_valid = '0;
+    present_reports(3'b010);
     step(10);
     check(gen_q.size() == 0, "Follow_Up for a one-step copy");
     free_frame(handle_t'(250));
@@ -818,9 +834,7 @@ module tb_tc;
     step(3);
     report[2] = '{ctx: ctx, port: PORT_C, two_step: 1'b1, ts: '0};
     report[2].ts.rtime = f.rtime + 64'd9_000_000;
-    report_valid[2] = 1'b1;
-    step();
-    report_valid = '0;
+    present_reports(3'b100);
     step(20);
     check(gen_q.size() == 0, "Follow_Up asked before the Sync's origin was known");
     expect_samples(empty_samples, "Sync before its end");
@@ -948,6 +962,32 @@ module tb_tc;
     expect_free(ctx);
   endtask
 
+  // An entry that a transmit path still holds is neither freed nor handed out again
+  // until the path lets it go, however long that takes.
+  task automatic test_ctx_hold();
+    frame_t   f;
+    frame_t   g;
+    ptp_ctx_t ctx;
+    ptp_ctx_t ctx2;
+    bit       took;
+
+    f = make_frame(PORT_A, PTP_DELAY_REQ, 1'b0, 16'd1300);
+    send_event(f, handle_t'(350), ctx, took);
+    ctx_hold[0][ctx] = 1'b1;
+    free_frame(handle_t'(350));
+    for (int i = 0; i < 40; i++) begin
+      g = make_frame(port_e'(i % 3), PTP_DELAY_REQ, 1'b0, 16'(1301 + i));
+      send_event(g, handle_t'(351), ctx2, took);
+      check(took && ctx2 != ctx, "held entry handed out again");
+      free_frame(handle_t'(351));
+      step(4);
+    end
+    check(free_q.find_first_index(x) with (x == ctx) .size() == 0, "held entry freed");
+    free_q.delete();
+    ctx_hold[0][ctx] = 1'b0;
+    expect_free(ctx);
+  endtask
+
   // A Follow_Up request whose entry read falls in any cycle around the fold of its
   // Sync carries the folded base; only a read before the fold request may see the
   // base without the Follow_Up's cf.
@@ -979,6 +1019,7 @@ module tb_tc;
       unfolded = link_asym(PORT_A) - sync_f.rtime + out_rtime;
       fold_cycle = -1;
       report_cycle = -1;
+      ctx_hold[1][ctx] = 1'b1;
       fork
         send_follow_up(fu_f);
         begin
@@ -990,6 +1031,7 @@ module tb_tc;
           report_cycle = cycle;
           step();
           report_valid[1] = 1'b0;
+          ctx_hold[1][ctx] = 1'b0;
         end
         begin
           // fold_valid as sampled at this edge, so cycle still names its cycle
@@ -1072,6 +1114,7 @@ module tb_tc;
     report_valid      = '0;
     report            = '0;
     report_owed       = '0;
+    ctx_hold          = '0;
     gen_ready         = 1'b1;
     n_sync_held       = 0;
     n_fu_matched      = 0;
@@ -1096,6 +1139,7 @@ module tb_tc;
     test_edges();
     test_report_owed();
     test_fold_window();
+    test_ctx_hold();
     check_idle();
 
     step(10);

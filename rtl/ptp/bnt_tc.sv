@@ -43,6 +43,7 @@ module bnt_tc
     input logic [NUM_EGRESS-1:0] i_report_valid,
     input egress_report_t [NUM_EGRESS-1:0] i_report,
     input logic [NUM_EGRESS-1:0] i_report_owed,  // path owes a report for i_patch_ctx
+    input logic [NUM_EGRESS-1:0][PTP_CTX_ENTRIES-1:0] i_ctx_hold,  // entries a path can still report
     // Follow_Ups for two-step egress ports
     output logic o_gen_valid,
     input logic i_gen_ready,
@@ -127,6 +128,7 @@ module bnt_tc
       .i_report_valid     (i_report_valid),
       .i_report           (i_report),
       .i_report_owed      (i_report_owed),
+      .i_ctx_hold         (i_ctx_hold),
       .i_fu_wait_valid    (fu_wait_valid),
       .i_fu_wait_ctx      (fu_wait_ctx),
       .o_ctx_full         (ctx_full),

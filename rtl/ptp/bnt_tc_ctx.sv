@@ -51,6 +51,7 @@ module bnt_tc_ctx
     input  egress_report_t [ NUM_EGRESS-1:0]                   i_report,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [ NUM_EGRESS-1:0]                   i_report_owed,
+    input  logic           [ NUM_EGRESS-1:0][PTP_CTX_ENTRIES-1:0] i_ctx_hold,
     input  logic           [ NUM_EGRESS-1:0]                   i_fu_wait_valid,
     input  ptp_ctx_t       [ NUM_EGRESS-1:0]                   i_fu_wait_ctx,
     output logic           [ NUM_EGRESS-1:0]                   o_ctx_full,
@@ -244,16 +245,19 @@ module bnt_tc_ctx
   // ---------------------------------------------------------------------------
   // Frees are collected in pend_r and go out one per cycle, so that the entry stays
   // out of the free vector until every listener has seen its strobe. The buffer can
-  // free a short frame before its copy has left the MAC, so an entry whose report a
-  // transmit path still owes waits in pend_r until the report is made. A two-step
+  // free a short frame before its copies have left the transmit paths, so an entry
+  // that a path still holds waits in pend_r until the path lets it go. A two-step
   // report then holds the entry until the Follow_Up request has read it, because
-  // the owed flag drops in the cycle the report is issued.
+  // the hold drops in the cycle the report is issued.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       free_hit[e] = i_frame_free && bound_r[e] && !pend_r[e]
           && (handle_r[e] == i_frame_free_handle);
       report_held[e] = 1'b0;
       for (int p = 0; p < NUM_EGRESS; p++) begin
+        if (i_ctx_hold[p][e]) begin
+          report_held[e] = 1'b1;
+        end
         if (i_report_owed[p] && (i_patch_ctx[p] == PTP_CTX_W'(e))) begin
           report_held[e] = 1'b1;
         end
@@ -728,6 +732,22 @@ module bnt_tc_ctx
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           (avail_r[p] && avail_r[q]) |-> (next_r[p] != next_r[q]));
     end
+  end
+
+  // A path never starts to hold an entry that is free, and every report names an
+  // entry that its path held in the cycle before.
+  logic [NUM_EGRESS-1:0][ENTRIES-1:0] hold_past_r;
+
+  always_ff @(posedge i_clk) begin
+    hold_past_r <= i_ctx_hold;
+  end
+
+  for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_hold_assert
+    a_hold_owned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ctx_hold[p] & ~owned_r) == '0);
+    a_report_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_report_valid[p] |-> hold_past_r[p][i_report[p].ctx]);
   end
 
   for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_fill_assert
