@@ -1057,11 +1057,16 @@ Context reuse
   copy that can still report holds its entry when the free arrives.
 
   An entry whose frame was freed or not admitted waits while any path holds
-  it, while a two-step report against it is in the Follow_Up stage, and
-  while that stage waits on it. It is then released, one entry per cycle,
-  and only after its release can the pre-allocation pick it again. Every
-  report must name an entry that its path held in the cycle before, and no
-  path may start to hold an entry that is not owned.
+  it, in the cycle in which a two-step report names it, and while the
+  Follow_Up stage waits on it. A path's hold drops in the cycle after its
+  report cycle, and the report reaches the transparent clock in that same
+  cycle and the Follow_Up stage in the next, so the three overlap and there
+  is no cycle in which such an entry is free to go. It is then released, one
+  entry per cycle, and only after its release can the pre-allocation pick it
+  again. Every report must name an entry that its path held in the cycle
+  before, no path may start to hold an entry that is not owned, and no entry
+  is released in a cycle in which a two-step report or a waiting Follow_Up
+  request names it.
 
 Table storage and read ports
   Each entry has its control state in flops: allocation, ownership, the
@@ -1096,8 +1101,11 @@ Table storage and read ports
 
   Each part has one write port. The fill and end writes of each ingress
   port, the fold write and the generator take each wait in a register of
-  their own and are served in turn. An entry is made ready only in the
-  cycle in which its base write lands, and its frame end is marked known
+  their own and are served in turn. The header record that takes an entry
+  clears its readiness, its frame end and its owed reports in the cycle of
+  the take. An entry is made ready only in the cycle in which its base write
+  lands, or at its frame end if its PTP header never came whole (a runt),
+  when its operation stays ``PATCH_NONE``. Its frame end is marked known
   only when its origin write has landed. A fold makes the entry not ready
   in the cycle of its request, before its read. A read whose entry was not
   ready in its slot cycle gives ``ready`` low to the patch stage, and a
@@ -1156,9 +1164,11 @@ Two-step egress port
     carry the whole correction.
 
   A report of a cut-through Sync waits until the Sync's own end has been
-  received, and no Follow_Up is asked for if that Sync ended bad. A report
-  also waits while its entry is not ready, so a request that meets a fold of
-  its Sync in flight always carries the folded base. Requests of the three
+  received, and no Follow_Up is asked for if that Sync ended bad. Such a
+  report is dropped as soon as the bad end is known, whether or not the
+  entry is ready. A report of a Sync that ended good also waits while its
+  entry is not ready, so a request that meets a fold of its Sync in flight
+  always carries the folded base. Requests of the three
   ports are queued, four per port, and served in turn.
 
 The counter events of the transparent clock are listed below. Events of
