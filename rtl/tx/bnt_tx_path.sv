@@ -131,6 +131,7 @@ module bnt_tx_path
   // stage are kept in order, those without a context included.
   localparam int HOLD_DEPTH = 4;
   localparam int HOLD_COUNT_W = $clog2(HOLD_DEPTH + 1);
+  localparam int HOLD_SLOT_W = $clog2(HOLD_DEPTH);
 
   logic     [  HOLD_DEPTH-1:0] hold_flag_r;  // the copy carries a context
   ptp_ctx_t [  HOLD_DEPTH-1:0] hold_ctx_r;
@@ -138,9 +139,11 @@ module bnt_tx_path
   ptp_ctx_t                    owed_ctx_r;
   logic                        in_sof;
   logic                        patch_sof;
+  logic     [ HOLD_SLOT_W-1:0] hold_tail;  // free place after the pop of this cycle
 
   assign in_sof    = i_word_valid && o_word_ready && i_word.sof;
   assign patch_sof = edit_valid && edit_ready && edit_word.sof;
+  assign hold_tail = HOLD_SLOT_W'(hold_count_r - HOLD_COUNT_W'(patch_sof));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -159,8 +162,8 @@ module bnt_tx_path
       end
     end
     if (in_sof) begin
-      hold_flag_r[hold_count_r-HOLD_COUNT_W'(patch_sof)] <= i_desc.ctx_valid;
-      hold_ctx_r[hold_count_r-HOLD_COUNT_W'(patch_sof)]  <= i_desc.ctx;
+      hold_flag_r[hold_tail] <= i_desc.ctx_valid;
+      hold_ctx_r[hold_tail]  <= i_desc.ctx;
     end
   end
 
