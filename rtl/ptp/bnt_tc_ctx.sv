@@ -51,6 +51,7 @@ module bnt_tc_ctx
     input  egress_report_t [ NUM_EGRESS-1:0]                   i_report,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [ NUM_EGRESS-1:0]                   i_report_owed,
+    input  logic           [ NUM_EGRESS-1:0][PTP_CTX_ENTRIES-1:0] i_ctx_hold,
     input  logic           [ NUM_EGRESS-1:0]                   i_fu_wait_valid,
     input  ptp_ctx_t       [ NUM_EGRESS-1:0]                   i_fu_wait_ctx,
     output logic           [ NUM_EGRESS-1:0]                   o_ctx_full,
@@ -183,6 +184,7 @@ module bnt_tc_ctx
 
   // read ports
   ptp_patch_t   [ NUM_EGRESS-1:0]      patch_r;
+  logic         [ NUM_EGRESS-1:0]      view_fold;
 
   // ---------------------------------------------------------------------------
   // PRE-ALLOCATION
@@ -243,16 +245,19 @@ module bnt_tc_ctx
   // ---------------------------------------------------------------------------
   // Frees are collected in pend_r and go out one per cycle, so that the entry stays
   // out of the free vector until every listener has seen its strobe. The buffer can
-  // free a short frame before its copy has left the MAC, so an entry whose report a
-  // transmit path still owes waits in pend_r until the report is made. A two-step
+  // free a short frame before its copies have left the transmit paths, so an entry
+  // that a path still holds waits in pend_r until the path lets it go. A two-step
   // report then holds the entry until the Follow_Up request has read it, because
-  // the owed flag drops in the cycle the report is issued.
+  // the hold drops in the cycle the report is issued.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       free_hit[e] = i_frame_free && bound_r[e] && !pend_r[e]
           && (handle_r[e] == i_frame_free_handle);
       report_held[e] = 1'b0;
       for (int p = 0; p < NUM_EGRESS; p++) begin
+        if (i_ctx_hold[p][e]) begin
+          report_held[e] = 1'b1;
+        end
         if (i_report_owed[p] && (i_patch_ctx[p] == PTP_CTX_W'(e))) begin
           report_held[e] = 1'b1;
         end
@@ -670,9 +675,22 @@ module bnt_tc_ctx
 
   assign o_patch = patch_r;
 
+  // A fold in its request cycle has not cleared ready_r yet, so it is taken off here.
+  always_comb begin
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      view_fold[p] = 1'b0;
+      for (int q = 0; q < NUM_EGRESS; q++) begin
+        if (i_fold_valid[q] && (i_fold[q].ctx == i_view_ctx[p])) begin
+          view_fold[p] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NUM_EGRESS; p++) begin
       o_view[p].owned        = owned_r[i_view_ctx[p]];
+      o_view[p].ready        = ready_r[i_view_ctx[p]] && !view_fold[p];
       o_view[p].origin_known = known_r[i_view_ctx[p]];
       o_view[p].bad          = bad_r[i_view_ctx[p]];
       o_view[p].in_port      = in_port_r[i_view_ctx[p]];
@@ -716,6 +734,22 @@ module bnt_tc_ctx
     end
   end
 
+  // A path never starts to hold an entry that is free, and every report names an
+  // entry that its path held in the cycle before.
+  logic [NUM_EGRESS-1:0][ENTRIES-1:0] hold_past_r;
+
+  always_ff @(posedge i_clk) begin
+    hold_past_r <= i_ctx_hold;
+  end
+
+  for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_hold_assert
+    a_hold_owned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ctx_hold[p] & ~owned_r) == '0);
+    a_report_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_report_valid[p] |-> hold_past_r[p][i_report[p].ctx]);
+  end
+
   for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_fill_assert
     a_fold_owned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -723,6 +757,13 @@ module bnt_tc_ctx
     a_fill_owned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         f2_valid_r[p] |-> owned_r[f2_ctx_r[p]]);
+    for (genvar q = 0; q < NUM_EGRESS; q++) begin : g_view_fold
+      a_view_ready_no_fold :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          o_view[p].ready |-> !(i_fold_valid[q] && (i_fold[q].ctx == i_view_ctx[p]))
+          && !(v_valid_r[q] && (v_ctx_r[q] == i_view_ctx[p]))
+          && !(w_valid_r[q] && (w_ctx_r[q] == i_view_ctx[p])));
+    end
   end
 `endif
 
