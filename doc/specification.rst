@@ -1303,6 +1303,14 @@ Combined offset
   (0.33333). If any path of the window is far, the window steps by the
   first far path alone and the others are dropped.
 
+Sync interval
+  The servo times the interval T between Syncs by the residence counter,
+  in whole nanoseconds from the opening of one window to the opening of
+  the next. The residence counter is never stepped, so a step does not
+  enter T. The loop uses its octave k = floor(log2 T), limited to 10 to
+  35. T is unknown for the first window after SERVO_EN rises and for the
+  first after holdover, and k is then 35.
+
 The loop keeps the values below. N is read from the registers at each
 update.
 
@@ -1317,8 +1325,8 @@ update.
      - 2^-32 ns per core cycle, 36 bits
      - nominal addend, TB_ADDEND_INT x 2^32 + TB_ADDEND_FRAC
    * - KP, KI
-     - unsigned 32 bits, scaled by 2^-16
-     - SERVO_KP and SERVO_KI
+     - unsigned 32 bits, scaled by 2^-32
+     - SERVO_KP and SERVO_KI, gains per Sync
    * - I
      - 2^-48 ns per core cycle, signed 48 bits
      - integrator, 0 after a core reset and while SERVO_EN is low
@@ -1329,10 +1337,8 @@ update.
      - 2^-32 ns per core cycle, 36 bits
      - frequency kept for holdover
 
-KP / 2^16 is the change of the addend, in units of 2^-32 ns per cycle, per
-nanosecond of offset, and KI / 2^16 the change of the integrator per update
-in the same units. One unit of addend moves the time of day by
-384 x 10^6 x 2^-32 = 0.0894 ns per second at the nominal core clock.
+One unit of addend moves the time of day by 384 x 10^6 x 2^-32 = 0.0894 ns
+per second at the nominal core clock.
 
 Update
   A window with near paths only is used as follows, with sign(c) = -1 for
@@ -1341,11 +1347,16 @@ Update
   1. m = |c|. If m > STEP_THRESHOLD x 2^16, the window steps (below) and the
      update ends.
   2. e = min(m, 2^31 - 1), the magnitude of the loop input (about 32.8 us).
-  3. p = floor(KP x e / 2^32) and di = floor(KI x e / 2^16).
+  3. p = min(floor(KP x e / 2^(k + 16)), 2^40 - 1) and
+     di = min(floor(KI x e / 2^k), 2^47 - 1).
   4. I = I + sign(c) x di, saturated to [-2^47, 2^47 - 1].
   5. u = sign(c) x p + floor(I / 2^16).
   6. A = N - u, clamped to [0, 2^36 - 1]. A becomes the addend.
   7. F = N - floor(I / 2^16), clamped in the same way.
+  8. A = F once the residence counter has advanced 2^(k + 1) ns since A
+     was set, unless a later update or holdover comes first. The servo
+     sends it 2 cycles after the first cycle in which the difference of
+     whole nanoseconds reaches 2^(k + 1).
 
   The window logic sees a sample 6 cycles after it reaches the servo. The
   new A reaches the time base at most 150 core cycles after the window
@@ -1371,6 +1382,43 @@ Steps
 The servo never slews the time base. ``o_tb.slew`` stays low, and the SLEW
 counter of the servo does not count.
 
+Gains per Sync
+~~~~~~~~~~~~~~
+
+The gains act per Sync, whatever the Sync interval. We scale p and di by
+2^-k rather than divide by T, so the scale is exact to within a factor of
+two, and the factor is known. Let T_c = T / P be the interval in core
+cycles (P is the core period in ns, 2.604167 at the nominal clock) and
+rho = T_c / 2^k, which lies in [0.384, 0.768). Then:
+
+* the proportional term stays in A for one interval and removes
+  gp = rho x KP / 2^32 of the offset by the next Sync;
+* each integrator step changes the time of day by gi = rho x KI / 2^32 of
+  the offset in every later interval.
+
+For a Sync interval of 2^L s, k = L + 29 and rho = 0.7153 for every L, so
+the loop has the same gains at every logSyncInterval from -7 (7.8 ms) to
+0 (1 s), and beyond.
+
+With x_n the offset at Sync n and steady clocks, the loop follows
+x_(n+1) = x_n + T_c phi_n - gp x_n, where phi_n is the frequency error of F
+after update n, and phi_n = phi_(n-1) - gi x_n / T_c. Its characteristic
+polynomial is z^2 - (2 - gp - gi) z + (1 - gp), which is stable for
+0 < gp < 2, gi > 0 and 2 gp + gi < 4. Since gp and gi stay below 0.768:
+
+* every KP and KI from 1 to 2^32 - 1 gives a stable loop at every Sync
+  interval;
+* KI = 0 leaves a standing offset of (frequency offset x T_c) / gp, and
+  KP = 0 leaves an undamped oscillation;
+* at the largest register values (2^32 - 1) the poles at rho = 0.7153
+  are 0.53 in magnitude;
+* the reset gains KP = 2^31 and KI = 2^28 give gp = 0.358 and gi = 0.045
+  at power-of-two intervals, with both poles at 0.80, so an offset falls to
+  1 % in about 20 Syncs.
+
+Noise in the offsets reaches the time of day in proportion to gp, and the
+frequency kept for holdover in proportion to gi / T_c.
+
 Lock
   LOCK in PTP_STATUS is set by the fourth update in a row with
   m < 100 x 2^16 (100 ns). An update with m of 100 ns or more restarts the
@@ -1383,7 +1431,9 @@ Holdover
   SERVO_EN rose and no window or update in progress, the servo enters
   holdover: A = F, LOCK is cleared, HOLDOVER in PTP_STATUS is set, and the
   HOLDOVER interrupt is raised. The next sample taken into the loop ends
-  holdover, and its window updates the addend as usual.
+  holdover, and its window updates the addend as usual. HOLDOVER_TIME must
+  be longer than the Sync interval. Holdover keeps F, the frequency of the
+  integrator after the last update, and drops the proportional term.
 
 SERVO_EN low
   ``o_tb.en`` is low and the time base uses TB_ADDEND. The servo clears I,
@@ -1392,6 +1442,37 @@ SERVO_EN low
 
 A window that closes while the loop is still busy with the one before is
 dropped. This needs Syncs of the parent less than about 0.4 us apart.
+
+Holdover drift
+~~~~~~~~~~~~~~
+
+In holdover the time of day runs at F, so it drifts from the grandmaster at
+the frequency error of F. That error follows from the last two updates.
+Let x1 be the combined offset of the last update before holdover and x0
+the one before it, at Sync interval T_c cycles, with gp and gi of `Gains
+per Sync`_. With the core clock and the grandmaster steady, F misses the
+grandmaster's frequency by
+
+  phi = ((1 - gi) x1 - (1 - gp) x0) / T_c
+
+ns per cycle, to within one unit of addend (2^-32 ns per cycle), since F
+and p are both rounded down to whole units. The proportional term of the
+last update removes gp x 2^(k + 1) / T of x1, at most 2 gp x1, before it
+ends, so the offset is within |x1| when it ends. From then on, t core
+cycles after the last update, the offset is bounded by
+
+  |x(t)| <= |x1| + t |phi| + t x 2^-32 ns.
+
+A servo that held LOCK with its last four updates below 100 ns
+(|x0|, |x1| < 100 ns) therefore drifts by at most
+
+  100 ns x (1 + 2 t / T_c) + 0.0894 ns x (t in seconds)
+
+at the nominal clock. For a 7.8 ms Sync interval this is 25.6 ns per
+millisecond of holdover. The offsets x0 and x1 are those the servo
+measured. An error w of the measured offsets against the true time (the
+ingress timestamp error and any path delay not corrected) adds up to
+(|w0| + |w1|) t / T_c to the drift of the true time error.
 
 .. list-table:: Servo counters
    :header-rows: 1
