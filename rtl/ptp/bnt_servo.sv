@@ -124,6 +124,11 @@ module bnt_servo
   logic                               win_expired_r;
   logic                               win_done;
   logic                               win_close;
+  logic [SPAN_W-1:0]                  now_ns;  // residence counter, whole ns
+  logic [SPAN_W-1:0]                  open_ns_r;  // last window opened
+  logic                               open_known_r;
+  logic [SPAN_W-1:0]                  win_span_r;  // Sync interval, ns
+  logic [LOG_W-1:0]                   win_log;
   logic                               job_valid_r;
   servo_job_t                         job_r;
   logic                               job_take;
@@ -144,6 +149,7 @@ module bnt_servo
   logic [ADDEND_W-1:0]                loop_addend;
 
   assign en = i_cfg.servo_en;
+  assign now_ns = i_now.rtime[16+:SPAN_W];
 
   always_comb begin
     for (int p = 0; p < NUM_EGRESS; p++) begin
@@ -391,6 +397,31 @@ module bnt_servo
     end
   end
 
+  // Sync interval, from one window opening to the next by the residence counter. It is
+  // unknown after SERVO_EN rises and after holdover, and then taken as the longest.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !en) begin
+      open_ns_r    <= '0;
+      open_known_r <= 1'b0;
+      win_span_r   <= '1;
+    end else if (s_loop && !joins) begin
+      open_ns_r    <= now_ns;
+      open_known_r <= 1'b1;
+      win_span_r   <= open_known_r ? now_ns - open_ns_r : '1;
+    end else if (hold_enter) begin
+      open_known_r <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    win_log = LOG_W'(LOG_MIN);
+    for (int b = LOG_MIN + 1; b < SPAN_W; b++) begin
+      if (win_span_r[b]) begin
+        win_log = LOG_W'(b);
+      end
+    end
+  end
+
   // The first far path of a window is kept.
   always_ff @(posedge i_clk) begin
     if (s_loop && (!joins || !win_far_r)) begin
@@ -425,6 +456,7 @@ module bnt_servo
       job_r.far_sec  <= win_far_sec_r;
       job_r.far_fine <= win_far_fine_r;
       job_r.epoch    <= win_epoch_r;
+      job_r.log      <= win_log;
     end
   end
 
@@ -471,6 +503,7 @@ module bnt_servo
       .i_threshold_ns(i_cfg.step_threshold_ns),
       .i_nominal     ({i_cfg.addend_int, i_cfg.addend_frac}),
       .i_epoch       (i_now.epoch),
+      .i_now_ns      (now_ns),
       .i_step_pend   (step_hold),
       .i_job_valid   (job_valid_r),
       .i_job         (job_r),

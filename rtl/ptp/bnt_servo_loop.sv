@@ -11,6 +11,7 @@ module bnt_servo_loop
     input  logic        [         31:0] i_threshold_ns,
     input  logic        [ ADDEND_W-1:0] i_nominal,  // TB_ADDEND registers
     input  logic        [  EPOCH_W-1:0] i_epoch,  // time base epoch now
+    input  logic        [   SPAN_W-1:0] i_now_ns,  // residence counter now, whole ns
     input  logic                        i_step_pend,  // own step not yet visible
     input  logic                        i_job_valid,
     input  servo_job_t                  i_job,
@@ -38,7 +39,7 @@ module bnt_servo_loop
     OP_DIV     = 5'd9,   // acc -= 10^9 x 2^k if it fits, k = 3 to 0
     OP_FIX     = 5'd10,  // adjust ns = acc, or 10^9 - acc
     OP_SEC     = 5'd11,  // adjust seconds = quotient - far seconds
-    OP_PI_MUL  = 5'd12,  // p = KP x e >> 32, di = KI x e >> 16
+    OP_PI_MUL  = 5'd12,  // p = KP x e >> (k + 16), di = KI x e >> k
     OP_INTEG   = 5'd13,  // integ = sat(integ +- di)
     OP_U       = 5'd14,  // u = +-p + integ >>> 16
     OP_ADD_PI  = 5'd15,  // addend = N - u
@@ -50,6 +51,7 @@ module bnt_servo_loop
   localparam int PROD_W = GAIN_W + AVG_W;
   localparam int PROD_I_W = GAIN_W + ERR_W;
   localparam int HALF_W = SUM_W / 2;
+  localparam int P_W = 40;
   localparam logic [SUM_W-1:0] HALF_NS = SUM_W'(1 << 15);
   localparam logic [AVG_W-1:0] LOCK_UNITS = AVG_W'(LOCK_NS) << 16;
   localparam logic [AVG_W-1:0] UNLOCK_UNITS = AVG_W'(UNLOCK_NS) << 16;
@@ -112,8 +114,16 @@ module bnt_servo_loop
   logic [      AVG_W-1:0]   mag_r;
   logic [      AVG_W-1:0]   m_r;  // magnitude of the combined offset
   logic [     ERR_W-1:0]    e_mag;
-  logic [           31:0]   p_r;  // KP x e >> 32, magnitude
-  logic [INTEG_W-2:0]       di_r;  // KI x e >> 16, magnitude
+  logic [        P_W-1:0]   p_r;  // KP x e >> (k + 16), magnitude
+  logic [INTEG_W-2:0]       di_r;  // KI x e >> k, magnitude
+  /* verilator lint_off UNUSEDSIGNAL */  // bits below the shift are dropped
+  logic [     PROD_W-1:0]   p_wide;
+  logic [   PROD_I_W-1:0]   di_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     p_on_r;  // proportional term in the addend
+  logic [     SPAN_W-1:0]   p_start_ns_r;
+  logic [      LOG_W-1:0]   p_log_r;
+  logic                     p_over_r;
   logic [    INTEG_W-1:0]   integ_r;
   logic [              1:0] div_k_r;  // quotient bit of OP_DIV
   logic [              4:0] quot_r;  // whole seconds of the step's ns part
@@ -121,6 +131,8 @@ module bnt_servo_loop
   logic [      SEC_W-1:0]   adjust_sec_r;
   logic [       NS_W-1:0]   adjust_ns_r;
   logic                     stepped_r;
+  logic                     again_r;  // the last update stepped
+  logic [     GAIN_W-1:0]   ki;
   logic [   ADDEND_W-1:0]   addend_r;
   logic [   ADDEND_W-1:0]   freq_r;
   logic [   ADDEND_W-1:0]   clamped;
@@ -147,6 +159,8 @@ module bnt_servo_loop
 
   always_comb begin
     paths = 2'(job_r.mask[0]) + 2'(job_r.mask[1]) + 2'(job_r.mask[2]);
+    p_wide  = mul_product >> (job_r.log + LOG_W'(16));
+    di_wide = mul_i_product >> job_r.log;
     e_mag = (m_r > ERR_MAX) ? ERR_W'(ERR_MAX) : m_r[ERR_W-1:0];
   end
 
@@ -250,6 +264,10 @@ module bnt_servo_loop
   // ---------------------------------------------------------------------------
   // MULTIPLIERS
   // ---------------------------------------------------------------------------
+  // A step that follows a step integrates its offset at the largest KI. The offset then is
+  // the drift of one interval, which a time step of the grandmaster alone does not repeat.
+  assign ki = stepped_r ? '1 : i_ki;
+
   // The first multiplier scales three paths, the far seconds and KP; the second
   // takes KI alongside KP.
   always_comb begin
@@ -295,7 +313,7 @@ module bnt_servo_loop
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_start  (mul_i_start),
-      .i_a      (i_ki),
+      .i_a      (ki),
       .i_b      (e_mag),
       .o_done   (mul_i_done),
       .o_product(mul_i_product)
@@ -314,7 +332,11 @@ module bnt_servo_loop
       phase_r   <= '0;
       wait_r    <= 1'b0;
       stepped_r <= 1'b0;
+      again_r   <= 1'b0;
     end else begin
+      if (i_holdover) begin
+        again_r <= 1'b0;
+      end
       if (op_r == OP_IDLE) begin
         phase_r <= '0;
         if (take && job_ok) begin
@@ -349,12 +371,16 @@ module bnt_servo_loop
           OP_DIV:     op_r <= (div_k_r == '0) ? OP_FIX : OP_DIV;
           OP_FIX:     op_r <= OP_SEC;
           OP_SEC: begin
-            op_r      <= OP_ADD_I;
+            op_r      <= (again_r && !far_r) ? OP_PI_MUL : OP_ADD_I;
             stepped_r <= 1'b1;
+            again_r   <= 1'b1;
           end
-          OP_INTEG:   op_r <= OP_U;
+          OP_INTEG:   op_r <= stepped_r ? OP_ADD_I : OP_U;
           OP_U:       op_r <= OP_ADD_PI;
-          OP_ADD_PI:  op_r <= OP_ADD_I;
+          OP_ADD_PI: begin
+            op_r    <= OP_ADD_I;
+            again_r <= 1'b0;
+          end
           default:    op_r <= OP_IDLE;
         endcase
       end
@@ -410,10 +436,22 @@ module bnt_servo_loop
       unique case (op_r)
         OP_SCALE: m_r <= mul_product[16+:AVG_W];
         default: begin
-          p_r  <= mul_product[32+:32];
-          di_r <= mul_i_product[16+:INTEG_W-1];
+          p_r  <= (p_wide[PROD_W-1:P_W] != '0) ? '1 : p_wide[P_W-1:0];
+          di_r <= (di_wide[PROD_I_W-1:INTEG_W-1] != '0) ? '1 : di_wide[INTEG_W-2:0];
         end
       endcase
+    end
+  end
+
+  // The proportional term ends after 2^(k+1) ns without a new update, twice the octave of
+  // the interval it was scaled for, so a missing Sync does not leave it in the addend.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_start_ns_r <= '0;
+      p_log_r      <= LOG_W'(LOG_MAX);
+    end else if (res_now && (op_r == OP_ADD_PI)) begin
+      p_start_ns_r <= i_now_ns;
+      p_log_r      <= job_r.log;
     end
   end
 
@@ -436,8 +474,15 @@ module bnt_servo_loop
       update_r   <= 1'b0;
       lock_cnt_r <= '0;
       lock_r     <= 1'b0;
+      p_on_r     <= 1'b0;
+      p_over_r   <= 1'b0;
     end else begin
       update_r <= res_now && (op_r == OP_ADD_PI);
+      p_over_r <= ((i_now_ns - p_start_ns_r) >> (p_log_r + 1'b1)) != '0;
+      if (p_on_r && p_over_r) begin
+        addend_r <= freq_r;
+        p_on_r   <= 1'b0;
+      end
       if (res_now && (op_r == OP_INTEG)) begin
         if (res[SUM_W-1:INTEG_W-1] == '0 || res[SUM_W-1:INTEG_W-1] == '1) begin
           integ_r <= res[INTEG_W-1:0];
@@ -447,15 +492,19 @@ module bnt_servo_loop
       end
       if (res_now && (op_r == OP_ADD_PI)) begin
         addend_r <= clamped;
+        p_on_r   <= 1'b1;
+        p_over_r <= 1'b0;
       end
       if (res_now && (op_r == OP_ADD_I)) begin
         freq_r <= clamped;
         if (stepped_r) begin
           addend_r <= clamped;
+          p_on_r   <= 1'b0;
         end
       end
       if (i_holdover) begin
         addend_r   <= freq_r;
+        p_on_r     <= 1'b0;
         lock_cnt_r <= '0;
         lock_r     <= 1'b0;
       end
@@ -507,6 +556,12 @@ module bnt_servo_loop
   a_step_ns_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_step |-> (o_adjust_ns < NS_PER_SEC_30));
+  a_p_after_f :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (p_on_r && p_over_r) |-> !(res_now && (op_r == OP_ADD_I)));
+  a_log_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take |-> (i_job.log >= LOG_W'(LOG_MIN) && i_job.log <= LOG_W'(LOG_MAX)));
   a_div_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (res_now && (op_r == OP_FIX)) |-> (acc_r < word_t'(NS_PER_SEC_30)));

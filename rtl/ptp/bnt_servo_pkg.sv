@@ -21,6 +21,10 @@ package bnt_servo_pkg;
   localparam int LOCK_COUNT = 4;  // updates below LOCK_NS that set the lock
   localparam int LOCK_NS = 100;
   localparam int UNLOCK_NS = 1000;
+  localparam int SPAN_W = 36;  // residence ns that time the intervals, 68.7 s
+  localparam int LOG_W = 6;  // interval octave
+  localparam int LOG_MIN = 10;  // shorter intervals count as 1,024 ns
+  localparam int LOG_MAX = SPAN_W - 1;  // no interval known
 
   // Offsets of one Sync handed to the loop
   typedef struct packed {
@@ -30,6 +34,7 @@ package bnt_servo_pkg;
     logic [SEC_W-1:0]                 far_sec;  // seconds difference of the first far path
     logic [FINE_W-1:0]                far_fine;  // and its sub-second part
     logic [EPOCH_W-1:0]               epoch;
+    logic [LOG_W-1:0]                 log;  // octave of the Sync interval in ns
   } servo_job_t;
 
 endpackage
