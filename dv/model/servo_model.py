@@ -7,14 +7,17 @@ LARGEST_INPUT_NS = (2**31 - 1) / 2**16
 LARGEST_ADDEND = 2**36 - 1
 INTEGRATOR_LIMIT = 2.0**47 / 2**16  # in addend units
 NEAR_SECONDS = (-8, 7)  # seconds apart of a near offset
+LOG_MIN = 10  # octave of the Sync interval in ns, shorter ones count as this
+LOG_MAX = 35  # octave taken when no interval is known
+LARGEST_GAIN = 2.0**32 - 1
 
 
 class ServoParams:
     """Register settings of one servo."""
 
     def __init__(self, kp, ki, step_threshold_ns, combine_window_us, holdover_us, nominal):
-        self.kp = float(kp) / 2**16  # addend units per ns of offset
-        self.ki = float(ki) / 2**16  # integrator change per update, addend units per ns
+        self.kp = float(kp)  # addend units per ns of offset, times 2^k
+        self.ki = float(ki)  # integrator change per update, addend units per ns, times 2^k
         self.step_threshold_ns = float(step_threshold_ns)
         self.combine_window_ps = float(combine_window_us) * 1.0e6
         self.holdover_ps = float(holdover_us) * 1.0e6
@@ -74,6 +77,19 @@ def windows(samples, params, slave_ports):
     return done
 
 
+def octave(interval_ns):
+    """k of a Sync interval in ns, or None when none is known."""
+    if interval_ns is None:
+        return LOG_MAX
+    whole = int(interval_ns)
+    return min(max(whole.bit_length() - 1, LOG_MIN), LOG_MAX)
+
+
+def proportional_ns(k):
+    """Residence ns after an update at which its proportional term ends."""
+    return 2.0 ** (k + 1)
+
+
 def combined(window):
     """The offset a window gives the loop, in ns, and the far path it steps by, if any."""
     far = [m for m in window.members if m.far]
@@ -91,12 +107,13 @@ class ServoModel:
         self.integral = 0.0  # addend units
         self.addend = params.nominal
         self.kept = params.nominal  # frequency kept for holdover
+        self.after_step = False  # the last update stepped
 
     def clamp(self, value):
         return min(max(value, 0.0), float(LARGEST_ADDEND))
 
-    def update(self, offset_ns, far):
-        """One window: returns (addend, step in ns).
+    def update(self, offset_ns, far, k=LOG_MAX):
+        """One window with a Sync interval of octave k: returns (addend, step in ns).
 
         A far step is returned as 0.0 here. Its size, seconds apart, is beyond the
         resolution of a double at that scale, so the caller takes it from the sample as an
@@ -104,23 +121,36 @@ class ServoModel:
         """
         p = self.params
         magnitude = abs(offset_ns)
+        sign = -1.0 if offset_ns < 0 else 1.0
+        loop_input = min(magnitude, LARGEST_INPUT_NS)
+        scale = 2.0**-k
         if far:
             self.addend = self.clamp(p.nominal - self.integral)
             self.kept = self.addend
+            self.after_step = True
             return self.addend, 0.0
         if magnitude > p.step_threshold_ns:
+            # a step after a step takes the drift of one interval into the integrator
+            if self.after_step:
+                self.integral += sign * LARGEST_GAIN * scale * loop_input
+                self.integral = min(max(self.integral, -INTEGRATOR_LIMIT), INTEGRATOR_LIMIT)
             self.addend = self.clamp(p.nominal - self.integral)
             self.kept = self.addend
+            self.after_step = True
             return self.addend, -offset_ns
-        sign = -1.0 if offset_ns < 0 else 1.0
-        loop_input = min(magnitude, LARGEST_INPUT_NS)
-        self.integral += sign * p.ki * loop_input
+        self.after_step = False
+        self.integral += sign * p.ki * scale * loop_input
         self.integral = min(max(self.integral, -INTEGRATOR_LIMIT), INTEGRATOR_LIMIT)
-        self.addend = self.clamp(p.nominal - (sign * p.kp * loop_input + self.integral))
+        self.addend = self.clamp(p.nominal - (sign * p.kp * scale * loop_input + self.integral))
         self.kept = self.clamp(p.nominal - self.integral)
         return self.addend, 0.0
 
     def holdover(self):
+        self.addend = self.kept
+        self.after_step = False
+        return self.addend
+
+    def end_proportional(self):
         self.addend = self.kept
         return self.addend
 

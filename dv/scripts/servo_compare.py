@@ -10,6 +10,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 import servo_model as sm  # noqa: E402
 
 LIMIT_NS = 2.0
+PROPORTIONAL_END_CYCLES = 2  # from the residence count to the addend in force
 SUB_PER_NS = 2**32
 SUB_PER_SEC = 10**9 * SUB_PER_NS
 
@@ -82,13 +83,31 @@ def compare(node, params, records):
     addend = params.nominal
     late = []
     steps_made = 0
+    last_open_ps = None  # opening of the last window, None while no interval is known
+    proportional_end_ps = None  # end of the last update's proportional term
     for window in groups:
-        if last_taken_ps is not None and window.open_ps - last_taken_ps >= params.holdover_ps:
-            changes.append((last_taken_ps + params.holdover_ps, model.holdover(), 0.0, 0))
+        # The proportional term ends 2^(k+1) residence ns after its update, unless a later
+        # update or holdover comes first.
+        hold_ps = None if last_taken_ps is None else last_taken_ps + params.holdover_ps
+        if hold_ps is not None and window.open_ps < hold_ps:
+            hold_ps = None
+        if proportional_end_ps is not None and proportional_end_ps < window.open_ps and (
+                hold_ps is None or proportional_end_ps < hold_ps):
+            changes.append((proportional_end_ps, model.end_proportional(), 0.0, 0))
             addend = model.addend
+        proportional_end_ps = None
+        if hold_ps is not None:
+            changes.append((hold_ps, model.holdover(), 0.0, 0))
+            addend = model.addend
+            last_open_ps = None
+        interval_ns = None
+        if last_open_ps is not None:
+            interval_ns = (window.open_ps - last_open_ps) / sm.CORE_PERIOD_PS * addend * sm.UNIT
+        last_open_ps = window.open_ps
+        k = sm.octave(interval_ns)
         offset_ns, far = sm.combined(window)
         old = addend
-        addend, step_ns = model.update(offset_ns, far is not None)
+        addend, step_ns = model.update(offset_ns, far is not None, k)
         far_sub = 0 if far is None else -far.given * 65536
         steps_made += step_ns != 0.0 or far is not None
         last_taken_ps = window.members[-1].in_ps
@@ -99,6 +118,11 @@ def compare(node, params, records):
         at_ps = trace.edge_ps + j * sm.CORE_PERIOD_PS
         late.append((at_ps - window.members[-1].in_ps) / sm.CORE_PERIOD_PS)
         changes.append((at_ps, addend, step_ns, far_sub))
+        if far is None and step_ns == 0.0:
+            proportional_end_ps = at_ps + (sm.proportional_ns(k) / (addend * sm.UNIT)
+                                           + PROPORTIONAL_END_CYCLES) * sm.CORE_PERIOD_PS
+    if proportional_end_ps is not None:
+        changes.append((proportional_end_ps, model.end_proportional(), 0.0, 0))
 
     # Time of day at every Sync, from the first one on
     first = records[0]
@@ -131,6 +155,189 @@ def compare(node, params, records):
     return abs(error[worst]) <= LIMIT_NS
 
 
+# ---------------------------------------------------------------------------
+# UNIT TESTBENCH
+# ---------------------------------------------------------------------------
+START_SEC = 100
+STEADY_SYNCS = 16  # Syncs before holdover over which the steady error is taken
+LOCK_SLACK = 2  # Syncs by which the lock may differ near the 100 ns line
+STEADY_SLACK_NS = 1.0
+
+
+class UnitRun:
+    """One gain set of the unit testbench: its settings and its records in order."""
+
+    def __init__(self, row):
+        (self.name, kp, ki, threshold, window, holdover, nominal, self.interval_ns) = (
+            row[1], *(int(v) for v in row[2:9]))
+        self.params = sm.ServoParams(kp, ki, threshold, window, holdover, nominal)
+        self.node_ppm, self.gm_ppm = float(row[9]), float(row[10])
+        self.rows = []
+
+
+def read_unit(path):
+    runs = []
+    for row in csv.reader(path.read_text().splitlines()):
+        if not row:
+            continue
+        if row[0] == "config" and len(row) == 13:
+            runs.append(UnitRun(row))
+        elif runs and row[0] in ("sample", "update", "step", "holdover", "addend", "skip",
+                                 "status", "end"):
+            runs[-1].rows.append(row)
+        else:
+            raise ValueError(f"{path}: unparsed line {row[:4]}")
+    return runs
+
+
+def true_gm_ns(run, gm_seen, error_ns):
+    return gm_seen - error_ns
+
+
+def run_unit(run):
+    """Closes the loop of the model over the grandmaster's Syncs of one run. The model takes the
+    time of each update, step and holdover from the records and its own values for all else.
+    Returns whether the run matches."""
+    params = run.params
+    model = sm.ServoModel(params)
+    seg_cycle = None  # the model's time of day: at seg_cycle, tod ns after START_SEC
+    seg_tod = 0.0
+    seg_res = 0.0  # residence ns, never stepped
+    addend = params.nominal
+    windows = {}  # Sync -> [(cycle, offset ns, true offset ns, error ns)]
+    pending = None  # the model's answer to the last window: (addend, step ns)
+    open_res = None
+    lock_count, locked, lock_model = 0, False, {}
+    lock_rtl = {}
+    worst, worst_at = 0.0, None
+    history = []  # (Sync, model combined offset, cycle of the update, k)
+    true_rtl, true_model = {}, {}
+    holdover_cycle = None
+    ok = True
+
+    def tod_at(cycle):
+        return seg_tod + (cycle - seg_cycle) * addend * sm.UNIT
+
+    def res_at(cycle):
+        return seg_res + (cycle - seg_cycle) * addend * sm.UNIT
+
+    def move(cycle, new_addend, step_ns=0.0):
+        nonlocal seg_cycle, seg_tod, seg_res, addend
+        seg_tod, seg_res = tod_at(cycle) + step_ns, res_at(cycle)
+        seg_cycle, addend = cycle, new_addend
+
+    for row in run.rows:
+        kind = row[0]
+        if kind == "sample":
+            n, path, cycle = int(row[1]), int(row[2]), int(row[3])
+            tod_rtl = (int(row[4]) - START_SEC) * 1e9 + int(row[5]) / SUB_PER_NS
+            gm_seen = float(row[6]) + float(row[7])
+            if seg_cycle is None:
+                seg_cycle, seg_tod = cycle, tod_rtl
+            model_tod = tod_at(cycle)
+            gap = tod_rtl - model_tod
+            if abs(gap) > abs(worst):
+                worst, worst_at = gap, n
+            windows.setdefault(n, []).append((cycle, model_tod - gm_seen, float(row[7])))
+            true_rtl[n] = true_rtl.get(n, tod_rtl - float(row[6]))
+            true_model[n] = true_model.get(n, model_tod - float(row[6]))
+            if len(windows[n]) == 2:
+                first_cycle = windows[n][0][0]
+                interval = None if open_res is None else res_at(first_cycle) - open_res
+                open_res = res_at(first_cycle)
+                k = sm.octave(interval)
+                offsets = [w[1] for w in windows[n]]
+                combined = sum(offsets) / len(offsets)
+                new_addend, step_ns = model.update(combined, False, k)
+                pending = (new_addend, step_ns, n)
+                history.append((n, combined, k, first_cycle, [w[2] for w in windows[n]]))
+                m = abs(combined)
+                if m > params.step_threshold_ns:
+                    lock_count, locked = 0, False
+                elif m < sm_lock_ns():
+                    locked = locked or lock_count >= 3
+                    lock_count = min(lock_count + 1, 4)
+                else:
+                    lock_count, locked = 0, locked and m < 1000.0
+                lock_model[n] = locked
+        elif kind in ("update", "step"):
+            cycle = int(row[1])
+            if pending is None:
+                print(f"SERVO_UNIT {run.name}: {kind} at cycle {cycle} without a window")
+                return False
+            new_addend, step_ns, n = pending
+            if (kind == "step") != (step_ns != 0.0):
+                print(f"SERVO_UNIT {run.name}: Sync {n} made a {kind}, the model a "
+                      f"{'step' if step_ns else 'update'}")
+                return False
+            move(cycle, new_addend, step_ns)
+            pending = None
+        elif kind == "holdover":
+            holdover_cycle = int(row[1])
+            move(holdover_cycle, model.holdover())
+            open_res = None
+            lock_count, locked = 0, False
+        elif kind == "status":
+            lock_rtl[int(row[1])] = row[2] == "1"
+
+    # Time of day at every Sync, lock, steady error and holdover drift against the model
+    first_lock = lambda locks: next((n for n in sorted(locks) if locks[n]), None)
+    lock_n_rtl, lock_n_model = first_lock(lock_rtl), first_lock(lock_model)
+    syncs = sorted(true_rtl)
+    start = syncs[0]
+    print(f"SERVO_UNIT {run.name}: interval {run.interval_ns} ns, KP {int(params.kp)}, "
+          f"KI {int(params.ki)}, {len(history)} windows, time of day against the model max "
+          f"|error| {abs(worst):.3f} ns at Sync {worst_at} (limit {LIMIT_NS} ns)")
+    ok &= abs(worst) <= LIMIT_NS
+    as_syncs = lambda n: "none" if n is None else str(n - start + 1)
+    print(f"SERVO_UNIT {run.name}: LOCK at Sync {as_syncs(lock_n_rtl)}, model "
+          f"{as_syncs(lock_n_model)}")
+    if (lock_n_rtl is None) != (lock_n_model is None) or (
+            lock_n_rtl is not None and abs(lock_n_rtl - lock_n_model) > LOCK_SLACK):
+        ok = False
+    if holdover_cycle is None:
+        print(f"SERVO_UNIT {run.name}: no holdover")
+        return False
+    before = [n for n in syncs if windows[n][0][0] < holdover_cycle][-STEADY_SYNCS:]
+    after = [n for n in syncs if windows[n][0][0] > holdover_cycle]
+    rms = lambda table: float(np.sqrt(np.mean([table[n] ** 2 for n in before])))
+    print(f"SERVO_UNIT {run.name}: steady error over {len(before)} Syncs before holdover, rms "
+          f"{rms(true_rtl):.3f} ns, model {rms(true_model):.3f} ns")
+    ok &= abs(rms(true_rtl) - rms(true_model)) <= STEADY_SLACK_NS
+
+    # Drift bound of the Holdover drift section from the last two updates
+    last = [h for h in history if h[3] < holdover_cycle][-2:]
+    resume = after[0]
+    x0, x1 = last[0][1], last[1][1]
+    t_c = last[1][3] - last[0][3]
+    rho = t_c / 2.0 ** last[1][2]
+    gp, gi = rho * params.kp / 2**32, rho * params.ki / 2**32
+    phi = ((1 - gi) * x1 - (1 - gp) * x0) / t_c
+    t = windows[resume][0][0] - last[1][3]
+    noise = sum(abs(w) for w in last[0][4] + last[1][4]) / 2.0
+    bound = abs(x1) + t * abs(phi) + t * sm.UNIT + noise * t / t_c
+    drift = true_rtl[resume]
+    print(f"SERVO_UNIT {run.name}: holdover over {t * sm.CORE_PERIOD_PS / 1e12:.4f} s drifted "
+          f"{drift:.3f} ns, model {true_model[resume]:.3f} ns, bound {bound:.3f} ns")
+    ok &= abs(drift) <= bound
+    return ok
+
+
+def sm_lock_ns():
+    return 100.0
+
+
+def compare_unit(path):
+    ok = True
+    runs = read_unit(path)
+    if not runs:
+        print(f"SERVO_UNIT {path.name}: no runs")
+        return False
+    for run in runs:
+        ok &= run_unit(run)
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("run_dir", type=pathlib.Path)
@@ -141,6 +348,9 @@ def main():
         return 1
     ok = True
     for path in files:
+        if path.name == "servo_unit.csv":
+            ok &= compare_unit(path)
+            continue
         configs, records = read_run(path)
         if not configs or not records:
             print(f"SERVO_MODEL {path.name}: no configuration or no offsets")
