@@ -30,6 +30,7 @@ test-%: force
 	  tb_dup) dut=bnt_dup; files="-f $(MACROS_F) -f rtl/dup.f -f dv/dup/tb.f" ;; \
 	  tb_node_table) dut=bnt_node_table; files="-f $(MACROS_F) -f dv/sup/tb_node_table.f" ;; \
 	  tb_tc)  dut=bnt_tc; files="-f $(MACROS_F) -f dv/tc/tb.f" ;; \
+	  tb_servo) dut=bnt_servo; files="-f $(MACROS_F) -f dv/servo/tb.f" ;; \
 	  tb_tx_path) dut=bnt_tx_path; files="-f $(MACROS_F) -f dv/tx/tb.f" ;; \
 	  tb_sup) dut=bnt_sup; files="-f $(MACROS_F) -f dv/sup/tb_sup.f" ;; \
 	  tb_regs) dut=bnt_regs; files="-f $(MACROS_F) -f dv/regs/tb.f" ;; \
