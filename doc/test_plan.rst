@@ -76,6 +76,11 @@ Testbench tops
   Each keeps its own reference table or queue model. Everything else is
   tested at the top.
 
+``tb_servo``
+  ``bnt_servo`` alone, with the loop closed through a model of the time
+  base and a drifting grandmaster, at the Sync intervals of a substation
+  (see `Servo unit`_).
+
 The testbenches use plain classes, mailboxes and tasks. Payloads are sized
 and filled with ``$urandom`` from a seeded generator rather than with
 ``randomize()``. Every line of the test list names a test, its testbench, a
@@ -1113,6 +1118,63 @@ with a line the script cannot parse, fails.
        deviation of the time error against the grandmaster must be smaller
        with both paths, and both figures are printed on ``CLOCK jitter``
        lines
+
+Servo unit
+----------
+
+The top-level clock tests compress Sync intervals to microseconds, and a
+second of core cycles is far too long to simulate cycle by cycle. The
+servo unit testbench therefore drives ``bnt_servo`` from a cycle-exact
+model of the time base: the time of day and the residence counter in
+2^-32 ns, advanced by the addend in force, which is the servo's addend
+registered once. A servo step shows 5 cycles after its strobe, with a new
+epoch. Between Syncs, once an update is in force, the testbench stops the
+clock and advances the model in closed form to 16 cycles before the next
+Sync. A skip with a step or addend change on its way stops the run. The
+servo times the Sync interval and the end of its proportional term by the
+residence counter, so it sees the skipped time, but its microsecond
+counters (COMBINE_WINDOW and HOLDOVER_TIME) count simulated cycles only.
+HOLDOVER_TIME is therefore 40 us, and after the last Sync before holdover
+the testbench runs cycle by cycle until holdover is entered.
+
+The grandmaster runs 17.5 ppm fast and the core clock 31 ppm slow, and
+it starts 3.7 ms ahead, so the first window steps. Each Sync reaches the
+node through a SLAVE path and a PASSIVE_SLAVE path (600 and 850 ns, both
+corrected in corr) with a seeded error of up to 4 ns each. Each gain set
+runs from SERVO_EN through lock, holdover over 12 missed Syncs and 24 Syncs
+after it.
+
+The script ``dv/scripts/servo_compare.py`` closes the loop of the NumPy
+model ``dv/model/servo_model.py`` over the same grandmaster Syncs and
+errors. It takes only the cycle of each update, step and holdover from the
+run, and its own offsets, windows, intervals, steps and addends for the
+rest. It checks the time of day at every Sync against the model within
+2 ns, the Sync at which LOCK is set within 2 Syncs of the model's, the rms
+error over the 16 Syncs before holdover within 1 ns of the model's, and
+the drift over holdover against the bound of the specification's Holdover
+drift section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Top
+     - Checks
+   * - ``servo_unit_l7``, ``servo_unit_l4``, ``servo_unit_l0``
+     - tb_servo
+     - logSyncInterval -7, -4 and 0, each with the reset gains
+       (KP 2^31, KI 2^28), the largest (2^32 - 1 for both) and the smallest
+       run (KP 2^29, KI 2^25), through the time base model
+   * - ``servo_time_base_l7``
+     - tb_servo
+     - logSyncInterval -7 with the largest gains through the time base RTL
+       cycle by cycle, 12 Syncs to lock, holdover over 2 missed Syncs and
+       4 after it, with the same checks
+
+On the servo of the main branch before the gains were applied per Sync,
+``servo_unit_l7`` locks with none of the three gain sets and steps where
+the model updates.
 
 Cover points
 ============

@@ -242,6 +242,9 @@ def run_unit(run):
             true_rtl[n] = true_rtl.get(n, tod_rtl - float(row[6]))
             true_model[n] = true_model.get(n, model_tod - float(row[6]))
             if len(windows[n]) == 2:
+                if pending is not None:
+                    print(f"SERVO_UNIT {run.name}: Sync {pending[2]} gave no update")
+                    return False
                 first_cycle = windows[n][0][0]
                 interval = None if open_res is None else res_at(first_cycle) - open_res
                 open_res = res_at(first_cycle)
