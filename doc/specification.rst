@@ -1242,8 +1242,9 @@ runs a fixed-point PI loop on the result. The loop output is the addend of
 ``bnt_time_base``. An offset above STEP_THRESHOLD is removed by a relative
 step of the time of day instead. The loop runs once per Sync on a sequencer
 with one 64-bit adder and two shift-add multipliers, and needs at most 150
-core cycles per update. The interlink is a third ingress port, with zero
-link delay and the ``s_axis`` ingress timestamp.
+core cycles per update (230 for a step that integrates, see Steps). The
+interlink is a third ingress port, with zero link delay and the ``s_axis``
+ingress timestamp.
 
 The loop is defined below in integers, in the order in which the design
 computes it, so that a model can reproduce each update.
@@ -1370,8 +1371,16 @@ Steps
   a = -sign(c) x floor((m + 2^15) / 2^16) ns, the offset rounded to whole
   nanoseconds with halves away from zero and negated. A far window steps
   by a = -(d x 10^9 + floor((f + 2^15) / 2^16)) ns, whatever the size of d.
-  In both cases I is kept, and A and F both become N - floor(I / 2^16),
-  clamped. The step reaches the time base as ``o_tb.step`` with a split
+  A near step whose previous update in the loop was a step too updates I
+  by steps 2 to 4 of Update with KI = 2^32 - 1, because its offset is then
+  the drift of one interval. A time step of the grandmaster gives one
+  step, so it is never taken as a frequency error. Every other step keeps
+  I. In all cases A and F both become N - floor(I / 2^16), clamped.
+  Without this, a frequency error above STEP_THRESHOLD / T (20 ppm at
+  1 s Syncs and the reset threshold) would step at every Sync and never
+  lock. Holdover and a normal update end the run of steps. The step of an
+  integrating window still comes within 150 cycles, and its A and F reach
+  the time base at most 230 cycles after the window closes. The step reaches the time base as ``o_tb.step`` with a split
   into ``o_tb.adjust_sec`` = floor(a / 10^9) (modulo 2^48) and
   ``o_tb.adjust_ns`` = a - 10^9 x floor(a / 10^9) (see `Timestamping`_), and
   counts STEP. After its step the servo takes no sample into the loop
