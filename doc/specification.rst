@@ -1357,7 +1357,8 @@ Update
   8. A = F once the residence counter has advanced 2^(k + 1) ns since A
      was set, unless a later update or holdover comes first. The servo
      sends it 2 cycles after the first cycle in which the difference of
-     whole nanoseconds reaches 2^(k + 1).
+     whole nanoseconds reaches 2^(k + 1). With k = 35 (no interval known)
+     the term lasts until the next update or holdover.
 
   The window logic sees a sample 6 cycles after it reaches the servo. The
   new A reaches the time base at most 150 core cycles after the window

@@ -122,7 +122,7 @@ module bnt_servo_loop
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     p_on_r;  // proportional term in the addend
   logic [     SPAN_W-1:0]   p_start_ns_r;
-  logic [      LOG_W-1:0]   p_log_r;
+  logic [     SPAN_W-1:0]   p_mask_r;  // elapsed ns bits that end the term
   logic                     p_over_r;
   logic [    INTEG_W-1:0]   integ_r;
   logic [              1:0] div_k_r;  // quotient bit of OP_DIV
@@ -448,10 +448,10 @@ module bnt_servo_loop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p_start_ns_r <= '0;
-      p_log_r      <= LOG_W'(LOG_MAX);
+      p_mask_r     <= '0;
     end else if (res_now && (op_r == OP_ADD_PI)) begin
       p_start_ns_r <= i_now_ns;
-      p_log_r      <= job_r.log;
+      p_mask_r     <= ~((SPAN_W'(2) << job_r.log) - 1'b1);
     end
   end
 
@@ -478,7 +478,7 @@ module bnt_servo_loop
       p_over_r   <= 1'b0;
     end else begin
       update_r <= res_now && (op_r == OP_ADD_PI);
-      p_over_r <= ((i_now_ns - p_start_ns_r) >> (p_log_r + 1'b1)) != '0;
+      p_over_r <= ((i_now_ns - p_start_ns_r) & p_mask_r) != '0;
       if (p_on_r && p_over_r) begin
         addend_r <= freq_r;
         p_on_r   <= 1'b0;
@@ -541,6 +541,15 @@ module bnt_servo_loop
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  localparam int UPDATE_CYCLES = 225;
+  int busy_cycles;
+
+  always_ff @(posedge i_clk) begin
+    busy_cycles <= (op_r == OP_IDLE) ? 0 : busy_cycles + 1;
+  end
+
+  a_update_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_cycles < UPDATE_CYCLES);
   a_job_has_path :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> (i_job.mask != '0 || i_job.far_path));
   a_ki_before_kp :
