@@ -69,6 +69,18 @@ def change_cycle(steps, old_addend, new_addend, step_ns):
     return best
 
 
+def residence_ns(changes, start, from_ps, to_ps):
+    """Residence counter advance between two instants, from the addends in force."""
+    edges = [start] + [(at_ps, rate) for at_ps, rate, _, _ in changes]
+    total = 0.0
+    for n, (at_ps, rate) in enumerate(edges):
+        end_ps = edges[n + 1][0] if n + 1 < len(edges) else np.inf
+        span = min(end_ps, to_ps) - max(at_ps, from_ps)
+        if span > 0:
+            total += span / sm.CORE_PERIOD_PS * rate * sm.UNIT
+    return total
+
+
 def compare(node, params, records):
     records.sort(key=lambda r: r.in_ps)
     by_sample = {id(r.sample): r for r in records}
@@ -102,7 +114,8 @@ def compare(node, params, records):
             last_open_ps = None
         interval_ns = None
         if last_open_ps is not None:
-            interval_ns = (window.open_ps - last_open_ps) / sm.CORE_PERIOD_PS * addend * sm.UNIT
+            interval_ns = residence_ns(changes, (records[0].edge_ps, params.nominal),
+                                       last_open_ps, window.open_ps)
         last_open_ps = window.open_ps
         k = sm.octave(interval_ns)
         offset_ns, far = sm.combined(window)
