@@ -1345,7 +1345,7 @@ Update
   A window with near paths only is used as follows, with sign(c) = -1 for
   a negative c and +1 otherwise:
 
-  1. m = |c|. If m > STEP_THRESHOLD x 2^16, the window steps (below) and the
+  1. m = abs(c). If m > STEP_THRESHOLD x 2^16, the window steps (below) and the
      update ends.
   2. e = min(m, 2^31 - 1), the magnitude of the loop input (about 32.8 us).
   3. p = min(floor(KP x e / 2^(k + 16)), 2^40 - 1) and
@@ -1461,28 +1461,28 @@ the frequency error of F. That error follows from the last two updates.
 Let x1 be the combined offset of the last update before holdover and x0
 the one before it, at Sync interval T_c cycles, with gp and gi of `Gains
 per Sync`_. With the core clock and the grandmaster steady, F misses the
-grandmaster's frequency by
+grandmaster's frequency by::
 
   phi = ((1 - gi) x1 - (1 - gp) x0) / T_c
 
-ns per cycle, to within one unit of addend (2^-32 ns per cycle), since F
+in ns per cycle, to within one unit of addend (2^-32 ns per cycle), since F
 and p are both rounded down to whole units. The proportional term of the
 last update removes gp x 2^(k + 1) / T of x1, at most 2 gp x1, before it
-ends, so the offset is within |x1| when it ends. From then on, t core
-cycles after the last update, the offset is bounded by
+ends, so the offset is within abs(x1) when it ends. From then on, t core
+cycles after the last update, the offset is bounded by::
 
-  |x(t)| <= |x1| + t |phi| + t x 2^-32 ns.
+  abs(x(t)) <= abs(x1) + t abs(phi) + t x 2^-32 ns
 
-A servo that held LOCK with its last four updates below 100 ns
-(|x0|, |x1| < 100 ns) therefore drifts by at most
+A servo that held LOCK with its last four updates below 100 ns (x0 and x1
+both within 100 ns) therefore drifts by at most::
 
-  100 ns x (1 + 2 t / T_c) + 0.0894 ns x (t in seconds)
+  100 ns x (1 + 2 t / T_c) + 0.0894 ns per second of t
 
 at the nominal clock. For a 7.8 ms Sync interval this is 25.6 ns per
 millisecond of holdover. The offsets x0 and x1 are those the servo
 measured. An error w of the measured offsets against the true time (the
 ingress timestamp error and any path delay not corrected) adds up to
-(|w0| + |w1|) t / T_c to the drift of the true time error.
+(abs(w0) + abs(w1)) x t / T_c to the drift of the true time error.
 
 .. list-table:: Servo counters
    :header-rows: 1
