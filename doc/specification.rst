@@ -1298,7 +1298,7 @@ Combination window
 
 Combined offset
   Let S be the sum of the near offsets of the window and n their number.
-  The combined offset is c = sign(S) x floor(|S| x w / 65536), with
+  The combined offset is c = sign(S) x floor(abs(S) x w / 65536), with
   w = 65536, 32768 and 21845 for n = 1, 2 and 3. One path is used as it is,
   two are averaged by a shift, and three by the multiply with 21845 / 65536
   (0.33333). If any path of the window is far, the window steps by the
