@@ -226,7 +226,8 @@ Frame life
    into the egress SFD time. The MAC regenerates the FCS over what it sends.
 
 Frames from one ingress port to one egress port at one priority leave in the
-order in which they were enqueued. There is no other ordering guarantee.
+order in which they were enqueued, where the PTP queue (see `Priority`_)
+counts as a priority of its own. There is no other ordering guarantee.
 
 Frame classes
 -------------
@@ -408,7 +409,8 @@ Local ingress
 
 Frames from ``bnt_frame_gen`` go to the egress ports that the generator asks
 for, less the ports that are disabled or down. They are always
-store-and-forward and use the local queue of priority 7. To A and B they
+store-and-forward. PTP messages use the PTP queue and supervision frames the
+local queue of priority 7. To A and B they
 follow the interlink column of their mode with the own sequence number: an
 HSR tag with path 0 in DANH, HSR-SAN and HSR-PRP, or an RCT with the LAN id
 of the port in DANP. Like every injection with the own sequence number they
@@ -519,6 +521,13 @@ serves its eight priorities strictly, highest first. Within a priority,
 transit (ring-to-ring) copies go before local (interlink and generator)
 copies, and each queue is FIFO. Egress C serves its priorities in the same
 way. A frame is never preempted.
+
+Every copy of class PTP_EVENT, PTP_GENERAL or PDELAY, forwarded or
+generated, transit or local, goes to the PTP queue of its egress port
+instead. Each egress port serves its PTP queue first, ahead of priority 7,
+so a PTP message waits at most for the frame already in transmission and
+the PTP messages queued before it. Supervision frames and user frames of
+PCP 7 stay in the queues of priority 7 and never enter the PTP queue.
 
 Egress frame content
 --------------------
@@ -695,7 +704,7 @@ Admission and limits
   returned at the frame end.
 - QUEUE_FRAME_LIMIT (64 after reset) limits the copies in each egress
   queue. Each egress port has sixteen queues, one per priority and per
-  transit or local.
+  transit or local, beside its PTP queue.
 - PORT_CELL_LIMIT (192 after reset) limits the cells held by the
   store-and-forward copies queued to one egress port. A cell shared by
   copies to two ports counts for each. A copy is charged its length rounded
@@ -707,13 +716,13 @@ Admission and limits
   cells have been read.
 
 The last 16 cells of PORT_CELL_LIMIT (one maximum frame,
-``PRIO7_RESERVE_CELLS``) are a reserve for priority 7, that is PTP
-messages, generated Follow_Ups, Pdelay and supervision frames. A
-store-and-forward copy of priority 0 to 6 is refused when the cells of its
-port would exceed PORT_CELL_LIMIT minus the reserve, while a copy of
-priority 7 may fill the port up to PORT_CELL_LIMIT. Without the reserve,
-best-effort copies could fill a port and have a Follow_Up tail dropped,
-which leaves its two-step Sync of no use downstream.
+``PRIO7_RESERVE_CELLS``) are a reserve for priority 7, that is
+supervision frames and user frames of PCP 7 (PTP messages have their own
+share, see `PTP share`_). A store-and-forward copy of priority 0 to 6 is
+refused when the cells of its port would exceed PORT_CELL_LIMIT minus the
+reserve, while a copy of priority 7 may fill the port up to
+PORT_CELL_LIMIT. Without the reserve, best-effort copies could fill a port
+and have a supervision frame tail dropped.
 
 - Cells held by priority 7 count against the lower priorities as well.
   While PORT_CELL_LIMIT is not lowered under traffic, priorities 0 to 6
@@ -725,9 +734,33 @@ which leaves its two-step Sync of no use downstream.
   every store-and-forward copy of theirs is refused. Priority 7 keeps the
   whole limit.
 - A cut-through copy holds no cells, so the reserve never refuses it.
-- QUEUE_FRAME_LIMIT applies to every queue alike and has no reserve.
+- QUEUE_FRAME_LIMIT applies to the sixteen queues alike and has no
+  reserve.
 - The limit of priorities 0 to 6 is registered, so a write of
   PORT_CELL_LIMIT reaches it one core cycle after it reaches priority 7.
+
+PTP share
+---------
+
+The PTP queue of each egress port has its own share, which no other copy
+can use. It admits a copy while it holds fewer than ``PTP_QUEUE_FRAMES``
+(32) copies and while its store-and-forward copies, this one included, hold
+at most ``PTP_SHARE_CELLS`` (32) cells. A copy is charged as for
+PORT_CELL_LIMIT, from its reservation until it has been read. The share is
+fixed. QUEUE_FRAME_LIMIT and PORT_CELL_LIMIT do not apply to PTP copies,
+and PTP copies are not counted in them, so supervision frames and user
+frames of PCP 7 can fill their queues and the priority-7 reserve without
+taking any room from PTP messages. A PTP copy refused by the share counts
+TX_TAIL_DROP like any other.
+
+Because the PTP queue is served first, a port running at line rate with
+supervision and PCP 7 load still sends its PTP messages at the rate they
+arrive, and the share only has to hold the PTP messages that arrive while
+one frame is in transmission. Each generated or forwarded PTP message of
+up to 128 bytes takes one cell. The share is a bound per port, not a
+reservation of free cells. A frame is still dropped at admission (RX_ADM_DROP)
+when the buffer has no 16 free cells at its first word, which the port
+limits do not rule out while every egress port is congested at once.
 
 Cut-through reads and stall timeout
 -----------------------------------
@@ -1751,6 +1784,29 @@ so an entry that becomes valid before the round reaches it is sent, and an
 entry that the table replaces during a round can be sent with the old or the
 new MAC, which is free. The forwarding engine then adds the HSR tag or
 the RCT as for any local frame (see `Local ingress`_).
+
+A round is paced by its egress ports, so that it never fills the queues of
+priority 7 of a slow port. The first frame of a round is requested at its
+start. Every later frame is requested only when the previous one has been
+taken by the generator, is no longer open in the generator, and neither
+egress A nor egress B holds a copy of an own supervision frame.
+
+- The generator keeps a supervision frame open from the cycle it takes the
+  request until ``SUP_SETTLE_CYCLES`` (128) core cycles after its end
+  record. This covers the forwarding engine's decision and reservation of
+  the copies.
+- The buffer counts the copies of supervision frames from the local
+  ingress held by each ring egress port, from their reservation until their
+  last word has been read, or until they are cancelled or flushed. It shows
+  a port that holds one on ``o_sup_held``.
+
+A round therefore sends one frame at a time, at the rate at which the slower
+of A and B drains it: 65 frames take about 0.5 ms at 100 Mb/s and 4.7 ms
+at 10 Mb/s. A port that is down or disabled gets no copy and does not slow
+the round. A reservation later than the settle time lets the round run one
+frame ahead, which the pacing then takes up again. The first frame of a
+round that was waiting for the previous round can follow that round's last
+frame without waiting.
 
 Each frame carries the 20 body bytes below after EtherType 0x88FB, then zero
 padding. SupSequenceNumber is a 16-bit counter that starts at 0 after a core
