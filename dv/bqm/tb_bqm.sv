@@ -11,6 +11,11 @@ module tb_bqm;
   localparam int FLUSH_END_CYCLES = 200;  // FIFO drain under random ready, then the end word
   localparam int STALL_PAUSE = 400;
   localparam int HEADER_WORD = 1;
+  // PTP queue and its share, from the specification
+  localparam int PTP_QUEUE = 2 * NUM_PRIO;
+  localparam int MODEL_QUEUES = PTP_QUEUE + 1;
+  localparam int PTP_QUEUE_FRAMES = 32;
+  localparam int PTP_SHARE_CELLS = 32;
 
   // ---------------------------------------------------------------------------
   // MODEL RECORDS
@@ -43,6 +48,7 @@ module tb_bqm;
     int       queue_limit;
     int       queue_count;
     bit       queue_checked;
+    bit       own_sup;  // copy of a supervision frame from the local writer
   endclass
 
   typedef enum int {
@@ -86,6 +92,7 @@ module tb_bqm;
   logic     [NUM_INGRESS-1:0] adm_drop;
   logic                       frame_free;
   handle_t                    frame_free_handle;
+  logic     [   NUM_RING-1:0] sup_held;
 
   // One driver variable per writer, because NBAs from several processes to bits of one
   // packed vector can overwrite each other in some simulators.
@@ -124,7 +131,8 @@ module tb_bqm;
       .o_tail_drop        (tail_drop),
       .o_adm_drop         (adm_drop),
       .o_frame_free       (frame_free),
-      .o_frame_free_handle(frame_free_handle)
+      .o_frame_free_handle(frame_free_handle),
+      .o_sup_held         (sup_held)
   );
 
   // ---------------------------------------------------------------------------
@@ -159,7 +167,9 @@ module tb_bqm;
   copy_c open_rsv[$];
 
   // egress model
-  copy_c model_q[NUM_EGRESS][2*NUM_PRIO][$];
+  copy_c model_q[NUM_EGRESS][MODEL_QUEUES][$];
+  int sup_model[NUM_RING];  // own supervision copies reserved and not yet gone
+  bit sup_zero_r[NUM_RING];  // sup_model was zero at the previous edge
   copy_c cur_copy[NUM_EGRESS];
   byte unsigned rx_bytes[NUM_EGRESS][$];
   longint sof_valid_time[NUM_EGRESS];
@@ -251,6 +261,7 @@ module tb_bqm;
           end
           if (rsv_ok) begin
             open_rsv.push_back(c);
+            sup_count(c, 1);
           end else begin
             refusals[c.port]++;
           end
@@ -261,6 +272,7 @@ module tb_bqm;
         c = open_rsv.pop_front();
         if (egress_flush[c.port]) begin
           commit_drops[c.port]++;
+          sup_count(c, -1);
         end else begin
           c.commit_time = cycle;
           model_q[c.port][c.queue].push_back(c);
@@ -268,7 +280,7 @@ module tb_bqm;
         end
       end
       if (enq_cancel) begin
-        void'(open_rsv.pop_front());
+        sup_count(open_rsv.pop_front(), -1);
         cancels++;
       end
 
@@ -285,6 +297,10 @@ module tb_bqm;
               last_cell_limit - PRIO7_RESERVE_CELLS : 0;
         end
         c.queue_limit = int'(cfg.queue_frame_limit);
+        if (c.queue == PTP_QUEUE) begin
+          c.cell_limit  = PTP_SHARE_CELLS;
+          c.queue_limit = PTP_QUEUE_FRAMES;
+        end
         c.queue_count = model_q[c.port][c.queue].size();
         foreach (open_rsv[i]) begin
           if ((open_rsv[i].port == c.port) && (open_rsv[i].queue == c.queue)) begin
@@ -326,6 +342,19 @@ module tb_bqm;
 
       last_cell_limit = int'(cfg.port_cell_limit);
 
+      // The buffer lets go of a supervision copy when its read ends, before the model
+      // sees its last word, and takes one a cycle after the answer, so a port whose
+      // model count stayed zero over two edges must show none.
+      for (int p = 0; p < NUM_RING; p++) begin
+        if (sup_held[p] && (sup_model[p] == 0) && sup_zero_r[p]) begin
+          fail($sformatf("port %0d shows a supervision copy the model does not hold", p));
+        end
+        if (sup_model[p] < 0) begin
+          fail($sformatf("port %0d supervision copy count below zero", p));
+        end
+        sup_zero_r[p] = sup_model[p] == 0;
+      end
+
       // every admitted frame is reported free exactly once
       if (frame_free) begin
         if (!held[frame_free_handle]) begin
@@ -351,7 +380,7 @@ module tb_bqm;
   function automatic void start_copy(int p);
     int found_q;
     found_q = -1;
-    for (int q = 0; q < 2 * NUM_PRIO; q++) begin
+    for (int q = 0; q < MODEL_QUEUES; q++) begin
       for (int i = 0; i < model_q[p][q].size(); i++) begin
         if (model_q[p][q][i].desc.handle == rd_desc[p].handle) begin
           if (i != 0) begin
@@ -375,7 +404,7 @@ module tb_bqm;
     if (rd_desc[p] != cur_copy[p].desc) begin
       fail($sformatf("port %0d descriptor mismatch", p));
     end
-    for (int q = found_q + 1; q < 2 * NUM_PRIO; q++) begin
+    for (int q = found_q + 1; q < MODEL_QUEUES; q++) begin
       if ((model_q[p][q].size() != 0)
           && (model_q[p][q][0].commit_time + PRIO_SLACK < sof_valid_time[p])) begin
         fail($sformatf("port %0d queue %0d sent ahead of waiting queue %0d", p, found_q, q));
@@ -465,7 +494,14 @@ module tb_bqm;
     end
     delivered[p]++;
     total_delivered++;
+    sup_count(cur_copy[p], -1);
     cur_copy[p] = null;
+  endfunction
+
+  function automatic void sup_count(copy_c c, int step);
+    if (c.own_sup && (c.port < NUM_RING)) begin
+      sup_model[c.port] += step;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -478,11 +514,11 @@ module tb_bqm;
     c.port = port;
     c.transit = transit;
     c.prio = $urandom_range(prio_max);
-    c.queue = 2 * c.prio + int'(transit);
     c.desc = '0;
     c.desc.handle = f.handle;
     c.desc.in_port = port_e'(f.in_port);
     c.desc.cls = frame_class_e'($urandom_range(6));
+    set_class(c, c.desc.cls);
     c.desc.cut = cut;
     c.desc.len = cut ? '0 : LEN_W'(f.len);
     c.desc.edit.tag_op = tag_op_e'($urandom_range(2));
@@ -490,6 +526,17 @@ module tb_bqm;
     c.desc.in_sec = 16'($urandom);
     c.desc.in_ns = NS_W'($urandom);
     return c;
+  endfunction
+
+  // Queue of the model: PTP_EVENT, PTP_GENERAL and PDELAY copies go to the PTP queue.
+  function automatic void set_class(copy_c c, frame_class_e cls);
+    c.desc.cls = cls;
+    if (cls inside {CLASS_PTP_EVENT, CLASS_PTP_GENERAL, CLASS_PDELAY}) begin
+      c.queue = PTP_QUEUE;
+    end else begin
+      c.queue = 2 * c.prio + int'(c.transit);
+    end
+    c.own_sup = (cls == CLASS_SUPERVISION) && (c.desc.in_port == PORT_LOCAL);
   endfunction
 
   function automatic void post_rsv(copy_c c);
@@ -825,8 +872,11 @@ module tb_bqm;
       if (guard >= 20_000) begin
         fail($sformatf("port %0d not idle under flush", p));
       end
-      for (int q = 0; q < 2 * NUM_PRIO; q++) begin
+      for (int q = 0; q < MODEL_QUEUES; q++) begin
         flushed[p] += model_q[p][q].size();
+        foreach (model_q[p][q][i]) begin
+          sup_count(model_q[p][q][i], -1);
+        end
         model_q[p][q].delete();
       end
       repeat ($urandom_range(300)) @(posedge clk);
@@ -844,12 +894,16 @@ module tb_bqm;
     rsv_issued.delete();
     open_rsv.delete();
     for (int p = 0; p < NUM_EGRESS; p++) begin
-      for (int q = 0; q < 2 * NUM_PRIO; q++) begin
+      for (int q = 0; q < MODEL_QUEUES; q++) begin
         model_q[p][q].delete();
       end
       cur_copy[p] = null;
       rx_bytes[p].delete();
       sof_seen[p] = 1'b0;
+      if (p < NUM_RING) begin
+        sup_model[p]  = 0;
+        sup_zero_r[p] = 1'b0;
+      end
       refusals[p] = 0;
       total_tail_drops += tail_drops[p];
       total_commit_drops += commit_drops[p];
@@ -960,7 +1014,7 @@ module tb_bqm;
       guard++;
       empty = (running == 0) && (open_rsv.size() == 0) && (&egress_idle);
       for (int p = 0; p < NUM_EGRESS; p++) begin
-        for (int q = 0; q < 2 * NUM_PRIO; q++) begin
+        for (int q = 0; q < MODEL_QUEUES; q++) begin
           empty &= model_q[p][q].size() == 0;
         end
         empty &= cur_copy[p] == null;
@@ -969,7 +1023,7 @@ module tb_bqm;
     if (!empty) begin
       fail($sformatf("%s: traffic did not drain", phase));
       for (int p = 0; p < NUM_EGRESS; p++) begin
-        for (int q = 0; q < 2 * NUM_PRIO; q++) begin
+        for (int q = 0; q < MODEL_QUEUES; q++) begin
           if (model_q[p][q].size() != 0) begin
             $display("  port %0d queue %0d holds %0d copies", p, q, model_q[p][q].size());
           end
@@ -1055,14 +1109,15 @@ module tb_bqm;
 
   // One store-and-forward copy at a given priority, answered before the next is asked.
   // A frame has at most one copy per port, so each copy takes a frame of its own.
-  task automatic ask_copy(ref frame_c frames[$], input int port, int prio, output bit ok);
+  task automatic ask_copy(ref frame_c frames[$], input int port, int prio, output bit ok,
+                          input frame_class_e cls = CLASS_PLAIN);
     frame_c f;
     copy_c  c;
     int     guard;
     f = frames.pop_front();
     c = make_copy(f, port, 1'b0, 1'b0);
-    c.prio  = prio;
-    c.queue = 2 * prio;
+    c.prio = prio;
+    set_class(c, cls);
     post_rsv(c);
     guard = 0;
     while (!c.answered && (guard < 100)) begin
@@ -1080,7 +1135,7 @@ module tb_bqm;
   task automatic reserve_check();
     localparam int COPY_CELLS = 8;
     localparam int FRAMES = 5;
-    frame_c frames[$];
+    frame_c frames  [$];
     frame_c copies_a[$];
     frame_c copies_b[$];
     bit     ok;
@@ -1095,7 +1150,7 @@ module tb_bqm;
     repeat (2) @(posedge clk);
     @(negedge clk);
     cfg.port_cell_limit = QLIM_W'(PRIO7_RESERVE_CELLS + COPY_CELLS);
-    stop  = 1'b0;
+    stop = 1'b0;
     abort = 1'b0;
     fork
       fwd_proc();
@@ -1154,6 +1209,169 @@ module tb_bqm;
   endtask
 
   // ---------------------------------------------------------------------------
+  // PTP SHARE
+  // ---------------------------------------------------------------------------
+  // Priority 7 is refused at tiny limits while PTP copies still fill their own share.
+  // Nothing is read, so the counts stay exact.
+  task automatic ptp_share_check();
+    localparam int BIG_CELLS = 8;
+    frame_c frames[$];
+    frame_c copies[$];
+    bit     ok;
+    int     taken;
+    $display("[%0d] phase PTP share", cycle);
+    cancel_pct   = 0;
+    commit_delay = 0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ready_pct[p] = 0;
+    end
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    cfg.port_cell_limit = QLIM_W'(2);
+    cfg.queue_frame_limit = QLIM_W'(1);
+    stop = 1'b0;
+    abort = 1'b0;
+    fork
+      fwd_proc();
+    join_none
+    // three single cells for priority 7, three of 8 cells, then single cells
+    for (int n = 0; n < 3; n++) begin
+      frames.push_back(fixed_frame(int'(PORT_LOCAL), 60));
+    end
+    for (int n = 0; n < 3; n++) begin
+      frames.push_back(fixed_frame(int'(PORT_LOCAL), BIG_CELLS * CELL_BYTES - 24));
+    end
+    for (int n = 0; n < PTP_SHARE_CELLS - 3 * BIG_CELLS + 2; n++) begin
+      frames.push_back(fixed_frame(int'(PORT_LOCAL), 60));
+    end
+    foreach (frames[n]) begin
+      write_frame(int'(PORT_LOCAL), frames[n]);
+      if (!frames[n].admitted) begin
+        fail("PTP share: frame not admitted to an empty buffer");
+      end
+    end
+    copies = frames;
+
+    // Priority 7 fills the cell limit and its queue. The reader takes the first copy off
+    // the queue at once but holds its cells.
+    for (int n = 0; n < 2; n++) begin
+      ask_copy(copies, int'(PORT_A), 7, ok, CLASS_SUPERVISION);
+      if (!ok) begin
+        fail("PTP share: supervision copy refused within the limits");
+      end
+    end
+    ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PLAIN);
+    if (ok) begin
+      fail("PTP share: priority-7 copy taken over the limits");
+    end
+
+    // PTP copies up to the share: three of 8 cells, then single cells to 32
+    taken = 0;
+    for (int n = 0; n < 3; n++) begin
+      ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PTP_GENERAL);
+      taken += int'(ok);
+    end
+    if (taken != 3) begin
+      fail($sformatf("PTP share: %0d of 3 large PTP copies taken past a full priority 7", taken));
+    end
+    taken = 0;
+    for (int n = 0; n < PTP_SHARE_CELLS - 3 * BIG_CELLS; n++) begin
+      ask_copy(copies, int'(PORT_A), 7, ok,
+               (n % 3 == 0) ? CLASS_PTP_EVENT : ((n % 3 == 1) ? CLASS_PDELAY : CLASS_PTP_GENERAL));
+      taken += int'(ok);
+    end
+    if (taken != PTP_SHARE_CELLS - 3 * BIG_CELLS) begin
+      fail($sformatf(
+           "PTP share: %0d of %0d single-cell PTP copies taken",
+           taken,
+           PTP_SHARE_CELLS - 3 * BIG_CELLS
+           ));
+    end
+    ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PTP_EVENT);
+    if (ok) begin
+      fail("PTP share: PTP copy taken over its share of cells");
+    end
+
+    // port B untouched: priority 7 and PTP both taken
+    ask_copy(copies, int'(PORT_B), 7, ok, CLASS_PTP_EVENT);
+    if (!ok) begin
+      fail("PTP share: PTP copy refused on another port");
+    end
+
+    // read everything, PTP first
+    foreach (frames[n]) begin
+      post_release(frames[n]);
+    end
+    drain("PTP share");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SUPERVISION COPIES HELD
+  // ---------------------------------------------------------------------------
+  task automatic sup_held_check();
+    frame_c frames[$];
+    frame_c copies[$];
+    frame_c other [$];
+    bit     ok;
+    $display("[%0d] phase supervision copies held", cycle);
+    cancel_pct   = 0;
+    commit_delay = 0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ready_pct[p] = 0;
+    end
+    stop  = 1'b0;
+    abort = 1'b0;
+    fork
+      fwd_proc();
+    join_none
+    for (int n = 0; n < 4; n++) begin
+      frames.push_back(fixed_frame(int'(PORT_LOCAL), 60));
+      write_frame(int'(PORT_LOCAL), frames[n]);
+    end
+    frames.push_back(fixed_frame(int'(PORT_C), 60));
+    write_frame(int'(PORT_C), frames[4]);
+    other.push_back(frames[4]);
+    copies = frames[0:3];
+
+    // a supervision frame from the interlink does not count
+    ask_copy(other, int'(PORT_A), 7, ok, CLASS_SUPERVISION);
+    if (!ok || (sup_held != '0)) begin
+      fail($sformatf("sup held: interlink supervision copy shows %b", sup_held));
+    end
+    ask_copy(copies, int'(PORT_A), 7, ok, CLASS_SUPERVISION);
+    if (!ok || (sup_held != 2'b01)) begin
+      fail($sformatf("sup held: one copy on A shows %b", sup_held));
+    end
+
+    // a cancelled copy lets go at once
+    cancel_pct = 100;
+    ask_copy(copies, int'(PORT_B), 7, ok, CLASS_SUPERVISION);
+    cancel_pct = 0;
+    if (!ok || (sup_held != 2'b01)) begin
+      fail($sformatf("sup held: cancelled copy on B shows %b", sup_held));
+    end
+
+    ask_copy(copies, int'(PORT_B), 7, ok, CLASS_SUPERVISION);
+    if (!ok || (sup_held != 2'b11)) begin
+      fail($sformatf("sup held: copies on A and B show %b", sup_held));
+    end
+
+    // read A only
+    ready_pct[PORT_A] = 100;
+    repeat (400) @(posedge clk);
+    if (sup_held != 2'b10) begin
+      fail($sformatf("sup held: A read, B waiting shows %b", sup_held));
+    end
+    foreach (frames[n]) begin
+      post_release(frames[n]);
+    end
+    drain("supervision copies held");
+    if (sup_held != '0) begin
+      fail($sformatf("sup held: %b after the drain", sup_held));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   initial begin
@@ -1202,6 +1420,12 @@ module tb_bqm;
     set_defaults();
 
     reserve_check();
+    set_defaults();
+
+    ptp_share_check();
+    set_defaults();
+
+    sup_held_check();
     set_defaults();
 
     // full buffer: nothing leaves until the admission drops start

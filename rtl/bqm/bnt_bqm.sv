@@ -34,7 +34,8 @@ module bnt_bqm
     output logic              [ NUM_EGRESS-1:0] o_tail_drop,
     output logic              [NUM_INGRESS-1:0] o_adm_drop,
     output logic                                o_frame_free,
-    output handle_t                             o_frame_free_handle
+    output handle_t                             o_frame_free_handle,
+    output logic              [   NUM_RING-1:0] o_sup_held
 );
 
   localparam int LIMIT_W = QLIM_W + 1;
@@ -74,6 +75,10 @@ module bnt_bqm
   logic [NUM_EGRESS-1:0][QUEUE_W-1:0] deq_queue;
   logic [NUM_EGRESS-1:0] cells_ret;
   logic [NUM_EGRESS-1:0][NCELL_W-1:0] cells_ret_count;
+  logic [NUM_EGRESS-1:0] cells_ret_ptp;
+  /* verilator lint_off UNUSEDSIGNAL */  // rounds are paced by the ring ports only
+  logic [NUM_EGRESS-1:0] sup_done;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_EGRESS-1:0] flush_drop;
   logic [NUM_EGRESS-1:0] busy;
 
@@ -85,7 +90,9 @@ module bnt_bqm
   logic rsv_done_r;
   logic rsv_ok_r;
   logic [NUM_EGRESS-1:0][NUM_QUEUES-1:0][QLIM_W-1:0] qframes_r;
-  logic [NUM_EGRESS-1:0][QLIM_W-1:0] pcells_r;
+  logic [NUM_EGRESS-1:0][QLIM_W-1:0] pcells_r;  // PORT_CELL_LIMIT, PTP copies not included
+  logic [NUM_EGRESS-1:0][QLIM_W-1:0] ptp_cells_r;
+  logic [NUM_RING-1:0][QLIM_W-1:0] sup_held_r;  // copies of own supervision frames
   logic [NUM_EGRESS-1:0][QLIM_W-1:0] pframes_r;
   logic [NUM_EGRESS-1:0][DROP_W-1:0] drop_pend_r;
   port_e rsv_drop_port_r;
@@ -93,18 +100,25 @@ module bnt_bqm
   port_e charge_port_r;
   logic [QUEUE_W-1:0] charge_queue_r;
   logic [NCELL_W-1:0] charge_cells_r;
+  logic charge_ptp_r;
+  logic charge_sup_r;
   logic [NUM_EGRESS-1:0][NUM_QUEUES-1:0][QLIM_W-1:0] qframes;  // counts with the charge
   logic [NUM_EGRESS-1:0][QLIM_W-1:0] pcells;
+  logic [NUM_EGRESS-1:0][QLIM_W-1:0] ptp_cells;
+  logic [NUM_RING-1:0][QLIM_W-1:0] sup_held;
   logic [NUM_EGRESS-1:0][QLIM_W-1:0] pframes;
   logic [NUM_EGRESS-1:0][NUM_QUEUES-1:0] queue_room;
   logic [NUM_EGRESS-1:0][LIMIT_W-1:0] cell_room;
   logic [QLIM_W-1:0] low_limit_r;  // cell limit of priorities 0 to 6
   logic [LIMIT_W-1:0] low_limit;
   logic [NUM_EGRESS-1:0][LIMIT_W-1:0] low_room;
+  logic [NUM_EGRESS-1:0][LIMIT_W-1:0] ptp_room;
 
   logic [QUEUE_W-1:0] rsv_queue;
   logic [NCELL_W-1:0] rsv_cells;
   logic rsv_top;  // priority 7, may use the reserve
+  logic rsv_ptp;  // PTP queue and share
+  logic rsv_ptp_room;
   logic rsv_room;
   logic rsv_low_room;  // room below the reserve
   logic rsv_full;
@@ -112,9 +126,11 @@ module bnt_bqm
   rsv_entry_t open_entry;
   logic [QUEUE_W-1:0] open_queue;
   logic [NCELL_W-1:0] open_cells;
+  logic open_ptp;
   logic commit_drop;
   logic give_back;
   rsv_entry_t apply_entry;
+  logic [QUEUE_W-1:0] apply_queue;
   logic apply_pending;
   logic apply_fire;
   logic apply_skip;
@@ -179,7 +195,7 @@ module bnt_bqm
         .i_speed_a        (i_cfg.speed_a),
         .i_speed_b        (i_cfg.speed_b),
         .i_app_valid      (app_valid[p]),
-        .i_app_queue      ({apply_entry.req.prio, apply_entry.req.transit}),
+        .i_app_queue      (apply_queue),
         .i_app_desc       (apply_entry.req.desc),
         .o_app_block      (app_block[p]),
         .i_flush          (i_egress_flush[p]),
@@ -202,6 +218,8 @@ module bnt_bqm
         .o_deq_queue      (deq_queue[p]),
         .o_cells_ret      (cells_ret[p]),
         .o_cells_ret_count(cells_ret_count[p]),
+        .o_cells_ret_ptp  (cells_ret_ptp[p]),
+        .o_sup_done       (sup_done[p]),
         .o_flush_drop     (flush_drop[p]),
         .o_busy           (busy[p]),
         .o_rd_word        (o_rd_word[p]),
@@ -215,25 +233,34 @@ module bnt_bqm
   // RESERVATION
   // ---------------------------------------------------------------------------
   always_comb begin
-    rsv_queue = {i_rsv_req.prio, i_rsv_req.transit};
+    rsv_queue = queue_of(i_rsv_req.desc.cls, i_rsv_req.prio, i_rsv_req.transit);
     rsv_cells = i_rsv_req.desc.cut ? '0 : cells_of_len(i_rsv_req.desc.len);
     rsv_full  = (rsv_wptr_r - rsv_rptr_r) == (RSV_PTR_W + 1)'(RSV_DEPTH);
     rsv_top   = i_rsv_req.prio == PRIO_W'(NUM_PRIO - 1);
+    rsv_ptp   = is_ptp(i_rsv_req.desc.cls);
     rsv_room  = 1'b0;
     rsv_low_room = 1'b0;
+    rsv_ptp_room = 1'b0;
     for (int p = 0; p < NUM_EGRESS; p++) begin
       if (i_rsv_req.port == port_e'(p)) begin
         rsv_room = !i_egress_flush[p] && queue_room[p][rsv_queue]
             && !cell_room[p][QLIM_W] && (QLIM_W'(rsv_cells) <= cell_room[p][QLIM_W-1:0]);
         rsv_low_room = !low_room[p][QLIM_W] && (QLIM_W'(rsv_cells) <= low_room[p][QLIM_W-1:0]);
+        rsv_ptp_room = !i_egress_flush[p] && queue_room[p][PTP_QUEUE]
+            && !ptp_room[p][QLIM_W] && (QLIM_W'(rsv_cells) <= ptp_room[p][QLIM_W-1:0]);
       end
     end
-    rsv_accept  = i_rsv_valid && rsv_room && (rsv_top || i_rsv_req.desc.cut || rsv_low_room)
-        && !rsv_full;
+    if (rsv_ptp) begin
+      rsv_accept = i_rsv_valid && rsv_ptp_room && !rsv_full;
+    end else begin
+      rsv_accept = i_rsv_valid && rsv_room && (rsv_top || i_rsv_req.desc.cut || rsv_low_room)
+          && !rsv_full;
+    end
 
     open_entry  = rsv_mem_r[rsv_cptr_r[RSV_PTR_W-1:0]];
-    open_queue  = {open_entry.req.prio, open_entry.req.transit};
+    open_queue  = queue_of(open_entry.req.desc.cls, open_entry.req.prio, open_entry.req.transit);
     open_cells  = open_entry.req.desc.cut ? '0 : cells_of_len(open_entry.req.desc.len);
+    open_ptp    = is_ptp(open_entry.req.desc.cls);
     commit_drop = 1'b0;
     for (int p = 0; p < NUM_EGRESS; p++) begin
       if (open_entry.req.port == port_e'(p)) begin
@@ -243,6 +270,7 @@ module bnt_bqm
     give_back = i_enq_cancel || commit_drop;
 
     apply_entry = rsv_mem_r[rsv_rptr_r[RSV_PTR_W-1:0]];
+    apply_queue = queue_of(apply_entry.req.desc.cls, apply_entry.req.prio, apply_entry.req.transit);
     apply_pending = rsv_rptr_r != rsv_cptr_r;
     apply_skip = apply_pending && (apply_entry.state == ENTRY_CANCELLED);
     apply_fire = 1'b0;
@@ -305,11 +333,15 @@ module bnt_bqm
       charge_port_r  <= PORT_A;
       charge_queue_r <= '0;
       charge_cells_r <= '0;
+      charge_ptp_r   <= 1'b0;
+      charge_sup_r   <= 1'b0;
     end else begin
       charge_valid_r <= rsv_accept;
       charge_port_r  <= i_rsv_req.port;
       charge_queue_r <= rsv_queue;
       charge_cells_r <= rsv_cells;
+      charge_ptp_r   <= rsv_ptp;
+      charge_sup_r   <= is_own_sup(i_rsv_req.desc.cls, i_rsv_req.desc.in_port);
     end
   end
 
@@ -330,28 +362,41 @@ module bnt_bqm
   always_comb begin
     for (int p = 0; p < NUM_EGRESS; p++) begin
       logic charge;
-      charge     = charge_valid_r && (charge_port_r == port_e'(p));
-      pcells[p]  = pcells_r[p] + (charge ? QLIM_W'(charge_cells_r) : '0);
-      pframes[p] = pframes_r[p] + QLIM_W'(charge);
+      charge       = charge_valid_r && (charge_port_r == port_e'(p));
+      pcells[p]    = pcells_r[p] + ((charge && !charge_ptp_r) ? QLIM_W'(charge_cells_r) : '0);
+      ptp_cells[p] = ptp_cells_r[p] + ((charge && charge_ptp_r) ? QLIM_W'(charge_cells_r) : '0);
+      pframes[p]   = pframes_r[p] + QLIM_W'(charge);
       for (int q = 0; q < NUM_QUEUES; q++) begin
         qframes[p][q] = qframes_r[p][q] + QLIM_W'(charge && (charge_queue_r == QUEUE_W'(q)));
-        queue_room[p][q] = qframes[p][q] < i_cfg.queue_frame_limit;
+        if (q == PTP_QUEUE) begin
+          queue_room[p][q] = qframes[p][q] < QLIM_W'(PTP_QUEUE_FRAMES);
+        end else begin
+          queue_room[p][q] = qframes[p][q] < i_cfg.queue_frame_limit;
+        end
       end
       cell_room[p] = {1'b0, i_cfg.port_cell_limit} - {1'b0, pcells[p]};
       low_room[p]  = {1'b0, low_limit_r} - {1'b0, pcells[p]};
+      ptp_room[p]  = LIMIT_W'(PTP_SHARE_CELLS) - {1'b0, ptp_cells[p]};
+    end
+    for (int p = 0; p < NUM_RING; p++) begin
+      sup_held[p] = sup_held_r[p]
+          + QLIM_W'(charge_valid_r && charge_sup_r && (charge_port_r == port_e'(p)));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      qframes_r <= '0;
-      pcells_r  <= '0;
-      pframes_r <= '0;
+      qframes_r   <= '0;
+      pcells_r    <= '0;
+      ptp_cells_r <= '0;
+      pframes_r   <= '0;
     end else begin
       for (int p = 0; p < NUM_EGRESS; p++) begin
         logic [QLIM_W-1:0] cells;
+        logic [QLIM_W-1:0] share;
         logic [QLIM_W-1:0] frames;
         cells  = pcells[p];
+        share  = ptp_cells[p];
         frames = pframes[p];
         for (int q = 0; q < NUM_QUEUES; q++) begin
           logic [QLIM_W-1:0] count;
@@ -365,18 +410,49 @@ module bnt_bqm
           qframes_r[p][q] <= count;
         end
         if (give_back && (open_entry.req.port == port_e'(p))) begin
-          cells  = cells - QLIM_W'(open_cells);
+          if (open_ptp) begin
+            share = share - QLIM_W'(open_cells);
+          end else begin
+            cells = cells - QLIM_W'(open_cells);
+          end
           frames = frames - 1'b1;
         end
-        if (cells_ret[p]) begin
+        if (cells_ret[p] && cells_ret_ptp[p]) begin
+          share = share - QLIM_W'(cells_ret_count[p]);
+        end else if (cells_ret[p]) begin
           cells = cells - QLIM_W'(cells_ret_count[p]);
         end
         if (deq[p]) begin
           frames = frames - 1'b1;
         end
-        pcells_r[p]  <= cells;
-        pframes_r[p] <= frames;
+        pcells_r[p]    <= cells;
+        ptp_cells_r[p] <= share;
+        pframes_r[p]   <= frames;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SUPERVISION PACING
+  // ---------------------------------------------------------------------------
+  // Copies of own supervision frames held by each ring port, from the charge of their
+  // reservation to the end of their read, a cancel or a flush.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sup_held_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_RING; p++) begin
+        sup_held_r[p] <= sup_held[p]
+            - QLIM_W'(give_back && is_own_sup(open_entry.req.desc.cls, open_entry.req.desc.in_port)
+                      && (open_entry.req.port == port_e'(p)))
+            - QLIM_W'(sup_done[p]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_RING; p++) begin
+      o_sup_held[p] = sup_held_r[p] != '0;
     end
   end
 
@@ -468,18 +544,41 @@ module bnt_bqm
   for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_count_check
     a_port_cells_floor :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cells_ret[p] |-> pcells[p] >= QLIM_W'(cells_ret_count[p]))
+      cells_ret[p] && !cells_ret_ptp[p] |-> pcells[p] >= QLIM_W'(cells_ret_count[p]))
     else $error("port %0d cell count underflow", p);
 
     a_reserve_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsv_accept && (i_rsv_req.port == port_e'(p)) && !rsv_top && !i_rsv_req.desc.cut
+      rsv_accept && (i_rsv_req.port == port_e'(p)) && !rsv_top && !rsv_ptp && !i_rsv_req.desc.cut
       |-> ({1'b0, pcells[p]} + LIMIT_W'(rsv_cells)) <= {1'b0, low_limit_r})
     else $error("port %0d took a copy of priority 0 to 6 into the reserve", p);
+
+    a_ptp_share_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ptp_cells_r[p] <= QLIM_W'(PTP_SHARE_CELLS)
+      && qframes_r[p][PTP_QUEUE] <= QLIM_W'(PTP_QUEUE_FRAMES))
+    else $error("port %0d PTP queue past its share", p);
+
+    a_ptp_cells_floor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cells_ret[p] && cells_ret_ptp[p] |-> ptp_cells[p] >= QLIM_W'(cells_ret_count[p]))
+    else $error("port %0d PTP cell count underflow", p);
+
+    a_ptp_queue_only :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      app_valid[p] |-> is_ptp(apply_entry.req.desc.cls) == (apply_queue == QUEUE_W'(PTP_QUEUE)))
+    else $error("port %0d PTP queue entered by a copy of another class", p);
 
     a_port_frames_floor :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) deq[p] |-> pframes[p] != '0)
     else $error("port %0d frame count underflow", p);
+
+    if (p < NUM_RING) begin : g_sup
+      a_sup_held_floor :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sup_done[p] |-> sup_held[p] != '0)
+      else $error("port %0d supervision copy count underflow", p);
+    end
 
     a_drop_pend :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_pend_r[p] != {DROP_W{1'b1}})

@@ -45,8 +45,10 @@ package bnt_bqm_pkg;
   // ---------------------------------------------------------------------------
   // QUEUES
   // ---------------------------------------------------------------------------
-  localparam int NUM_QUEUES = 2 * NUM_PRIO;  // per egress port, index {prio, transit}
-  localparam int QUEUE_W = PRIO_W + 1;
+  // Per egress port: index {prio, transit} for the priority queues, then the PTP queue.
+  localparam int PTP_QUEUE = 2 * NUM_PRIO;
+  localparam int NUM_QUEUES = PTP_QUEUE + 1;
+  localparam int QUEUE_W = PRIO_W + 2;
   localparam int RSV_DEPTH = 8;
   localparam int RSV_PTR_W = 3;
   localparam int RSV_MAX_OPEN = 4;
@@ -57,6 +59,10 @@ package bnt_bqm_pkg;
   // Part of PORT_CELL_LIMIT that store-and-forward copies of priorities 0 to 6 never
   // take, so that lower priorities alone cannot fill a port against priority 7.
   localparam int PRIO7_RESERVE_CELLS = FRAME_RSV_CELLS;
+
+  // Fixed share of the PTP queue of each port, outside QUEUE_FRAME_LIMIT and PORT_CELL_LIMIT.
+  localparam int PTP_QUEUE_FRAMES = 32;
+  localparam int PTP_SHARE_CELLS = 32;
 
   typedef enum logic [1:0] {
     ENTRY_RESERVED  = 2'd0,
@@ -96,6 +102,20 @@ package bnt_bqm_pkg;
     slack.spare = count >= FREE_W'(FRAME_RSV_CELLS - 1);
     slack.any   = count != '0;
     return slack;
+  endfunction
+
+  function automatic logic is_ptp(input frame_class_e cls);
+    return cls inside {CLASS_PTP_EVENT, CLASS_PTP_GENERAL, CLASS_PDELAY};
+  endfunction
+
+  // Supervision frame of the node itself, whose copies pace the supervision rounds
+  function automatic logic is_own_sup(input frame_class_e cls, input port_e in_port);
+    return (cls == CLASS_SUPERVISION) && (in_port == PORT_LOCAL);
+  endfunction
+
+  function automatic logic [QUEUE_W-1:0] queue_of(
+      input frame_class_e cls, input logic [PRIO_W-1:0] prio, input logic transit);
+    return is_ptp(cls) ? QUEUE_W'(PTP_QUEUE) : {1'b0, prio, transit};
   endfunction
 
   // Cells charged to the port limit by a store-and-forward copy.

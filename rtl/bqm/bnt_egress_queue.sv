@@ -38,6 +38,8 @@ module bnt_egress_queue
     output logic       [    QUEUE_W-1:0]               o_deq_queue,
     output logic                                       o_cells_ret,
     output logic       [    NCELL_W-1:0]               o_cells_ret_count,
+    output logic                                       o_cells_ret_ptp,
+    output logic                                       o_sup_done,
     output logic                                       o_flush_drop,
     output logic                                       o_busy,
     // transmit side
@@ -371,13 +373,18 @@ module bnt_egress_queue
     o_flush_drop      = deq_fire && i_flush;
     o_cells_ret       = 1'b0;
     o_cells_ret_count = '0;
+    o_cells_ret_ptp   = 1'b0;
     if (finish && !desc_r.cut) begin
       o_cells_ret       = 1'b1;
       o_cells_ret_count = cells_of_len(desc_r.len);
+      o_cells_ret_ptp   = is_ptp(desc_r.cls);
     end else if (deq_wait_r && deq_drop_r && !desc_rdata.cut) begin
       o_cells_ret       = 1'b1;
       o_cells_ret_count = cells_of_len(desc_rdata.len);
+      o_cells_ret_ptp   = is_ptp(desc_rdata.cls);
     end
+    o_sup_done = (finish && is_own_sup(desc_r.cls, desc_r.in_port)) ||
+        (deq_wait_r && deq_drop_r && is_own_sup(desc_rdata.cls, desc_rdata.in_port));
     o_busy = (rd_state_r != RD_IDLE) || issue_r || push_r || (out_count != '0) || deq_wait_r;
   end
 
@@ -477,6 +484,11 @@ module bnt_egress_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_app_valid |-> !queued_r[i_app_desc.handle])
   else $error("port %0d second copy of handle %0d", PORT, i_app_desc.handle);
+
+  // a copy ends by its read or by a flush drop, never both in one cycle
+  a_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(finish && deq_wait_r && deq_drop_r))
+  else $error("port %0d read end and flush drop in one cycle", PORT);
 
   a_finish_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ref_dec |-> i_slot_hot[MY_SLOT])
