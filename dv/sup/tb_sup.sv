@@ -27,6 +27,7 @@ module tb_sup;
   logic                          gen_valid;
   logic                          gen_ready;
   gen_req_t                      gen_req;
+  logic                          pace_hold;
   logic      [PROXY_INDEX_W-1:0] proxy_index;
   logic                          proxy_valid;
   logic      [        MAC_W-1:0] proxy_mac;
@@ -52,6 +53,7 @@ module tb_sup;
       .o_gen_valid  (gen_valid),
       .i_gen_ready  (gen_ready),
       .o_gen_req    (gen_req),
+      .i_pace_hold  (pace_hold),
       .o_proxy_index(proxy_index),
       .i_proxy_valid(proxy_valid),
       .i_proxy_mac  (proxy_mac),
@@ -209,6 +211,43 @@ module tb_sup;
         default: gen_ready <= cycle - last_take >= slow_gap && !(gen_valid && gen_ready);
       endcase
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PACING HOLD
+  // ---------------------------------------------------------------------------
+  // As in the node, the hold rises in the cycle after a take and stays for the frame's
+  // way through the generator and the buffer, here a random time. Random extra holds
+  // stand for copies still queued.
+  bit pace_on;
+  int pace_left;
+  bit pace_prev_r;  // hold in the previous cycle
+  bit valid_prev_r;
+  int paced_loads;
+
+  always @(posedge clk) begin
+    if (!rst_n || !pace_on) begin
+      pace_hold <= 1'b0;
+      pace_left <= 0;
+    end else if (gen_valid && gen_ready) begin
+      pace_hold <= 1'b1;
+      pace_left <= $urandom_range(200, 1);
+    end else if (pace_left > 1) begin
+      pace_left <= pace_left - 1;
+    end else begin
+      pace_hold <= $urandom_range(99) < 30;
+      pace_left <= 0;
+    end
+  end
+
+  // A request after the first of a round is loaded only in a cycle without the hold.
+  always @(posedge clk) begin
+    if (rst_n && gen_valid && !valid_prev_r && mac_a_of(gen_req) != own_mac) begin
+      check(!pace_prev_r, "supervision request loaded while the pacing hold was high");
+      paced_loads++;
+    end
+    pace_prev_r  <= pace_hold;
+    valid_prev_r <= gen_valid;
   end
 
   // ---------------------------------------------------------------------------
@@ -426,6 +465,29 @@ module tb_sup;
     for (int r = first; r < round_q.size(); r++) begin
       check_round(r, (r + 1 < round_q.size()) ? round_q[r+1].first : take_q.size(), 1'b0);
     end
+  endtask
+
+  // Paced rounds of a full table still send every entry once, in order
+  task automatic test_pacing();
+    int first;
+    mode          = MODE_HSR_SAN;
+    life_check    = 1;
+    ready_mode    = READY_RANDOM;
+    ready_percent = 60;
+    fill_table(PROXY_ENTRIES, 1'b1);
+    pace_on     = 1'b1;
+    paced_loads = 0;
+    first       = round_q.size();
+    sup_en      = 1'b1;
+    while (round_q.size() < first + 2) step();
+    sup_en = 1'b0;
+    wait_idle(50);
+    pace_on = 1'b0;
+    for (int r = first; r < round_q.size(); r++) begin
+      check_round(r, (r + 1 < round_q.size()) ? round_q[r+1].first : take_q.size(),
+                  r + 1 == round_q.size());
+    end
+    check(paced_loads >= PROXY_ENTRIES, $sformatf("%0d paced loads", paced_loads));
   endtask
 
   // An empty table in HSR-SAN sends the own frame only
@@ -810,6 +872,7 @@ module tb_sup;
       test_mode_change();
       test_disable();
       test_empty_table();
+      test_pacing();
       test_reset();
       check(sent_count == take_q.size(), $sformatf(
             "SUP_SENT counted %0d, %0d taken", sent_count, take_q.size()));

@@ -24,7 +24,8 @@ module bnt_frame_gen
     output logic                       o_hdr_valid,
     output eof_rec_t                   o_eof,
     output logic                       o_eof_valid,
-    output logic                       o_frame        // one strobe per frame written
+    output logic                       o_frame,       // one strobe per frame written
+    output logic                       o_sup_open     // supervision frame not yet settled
 );
 
   localparam int WORD_IDX_W = 4;
@@ -34,6 +35,9 @@ module bnt_frame_gen
   localparam logic [7:0] PTP_VERSION = 8'h02;
   localparam logic [7:0] LOG_INTERVAL_NONE = 8'h7F;
   localparam logic [MAC_W-1:0] SUPERVISION_MAC = 48'h01_15_4E_00_01_00;
+  // Time from the end record of a supervision frame to the reservation of its copies
+  localparam int SUP_SETTLE_CYCLES = 128;
+  localparam int SETTLE_W = $clog2(SUP_SETTLE_CYCLES + 1);
 
   // message and frame lengths
   localparam logic [15:0] LEN_SYNC = 16'd44;
@@ -356,6 +360,7 @@ module bnt_frame_gen
   logic                 word_valid_r;
   logic                 word_fire;
   logic     [LEN_W-1:0] eof_len_r;
+  logic                 last_sup_r;  // last word belongs to a supervision frame
 
   assign word_fire = word_valid_r && i_word_ready;
   assign load      = busy_r && (!word_valid_r || word_fire);
@@ -371,7 +376,8 @@ module bnt_frame_gen
       word_r.status <= '0;
     end
     if (load_last) begin
-      eof_len_r <= info_r.len;
+      eof_len_r  <= info_r.len;
+      last_sup_r <= info_r.sup;
     end
   end
 
@@ -453,6 +459,38 @@ module bnt_frame_gen
   assign o_frame     = eof_valid_r;
 
   // ---------------------------------------------------------------------------
+  // SUPERVISION SETTLE
+  // ---------------------------------------------------------------------------
+  // A supervision frame stays open from its accept until the settle time after its end
+  // record. A second one accepted meanwhile stops the count, and its own end restarts it.
+  logic                sup_open_r;
+  logic                settle_on_r;
+  logic [SETTLE_W-1:0] settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sup_open_r  <= 1'b0;
+      settle_on_r <= 1'b0;
+      settle_r    <= '0;
+    end else begin
+      if (accept && info.sup) begin
+        sup_open_r  <= 1'b1;
+        settle_on_r <= 1'b0;
+      end else if (word_fire && word_r.eof && last_sup_r) begin
+        settle_on_r <= 1'b1;
+        settle_r    <= SETTLE_W'(SUP_SETTLE_CYCLES);
+      end else if (settle_on_r && (settle_r == '0)) begin
+        sup_open_r  <= 1'b0;
+        settle_on_r <= 1'b0;
+      end else if (settle_on_r) begin
+        settle_r <= settle_r - SETTLE_W'(1);
+      end
+    end
+  end
+
+  assign o_sup_open = sup_open_r;
+
+  // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
@@ -529,6 +567,10 @@ module bnt_frame_gen
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_eof_valid |-> o_eof.len inside {FRAME_SHORT, FRAME_PDELAY, FRAME_ANNOUNCE})
   else $error("local frame of unexpected length %0d", o_eof.len);
+
+  a_sup_open_at_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && info.sup |=> o_sup_open)
+  else $error("supervision frame taken without opening the pacing window");
 
   a_kind_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

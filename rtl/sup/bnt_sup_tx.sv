@@ -13,6 +13,7 @@ module bnt_sup_tx
     output logic                         o_gen_valid,
     input  logic                         i_gen_ready,
     output gen_req_t                     o_gen_req,
+    input  logic                         i_pace_hold,
     output logic     [PROXY_INDEX_W-1:0] o_proxy_index,
     input  logic                         i_proxy_valid,
     input  logic     [        MAC_W-1:0] i_proxy_mac,
@@ -150,7 +151,10 @@ module bnt_sup_tx
 
   assign take      = req_valid_r && i_gen_ready;
   assign load_own  = start;
-  assign load_next = next_full_r && enable && (!req_valid_r || take);
+  // A frame after the first of a round waits until the previous one has been taken and
+  // has left the generator and the buffer. The hold rises in the cycle after the take,
+  // so the register stays empty for that cycle.
+  assign load_next = next_full_r && enable && !req_valid_r && !i_pace_hold;
   assign round_end = running_r && !req_valid_r && !scan_busy;
 
   always_ff @(posedge i_clk) begin
