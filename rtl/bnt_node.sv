@@ -326,6 +326,9 @@ module bnt_node
   logic                                  gen_take;
   gen_ctx_t                              gen_ctx_data;
   logic                                  gen_frame;
+  logic                                  gen_sup_open;
+  logic                [   NUM_RING-1:0] sup_held;
+  logic                                  sup_pace_hold;
   logic [NUM_RING-1:0][LINK_DELAY_W-1:0] link_delay;
   logic                [   NUM_RING-1:0] link_delay_valid;
   tc_ev_t                                tc_ev;
@@ -366,7 +369,8 @@ module bnt_node
     .o_tail_drop     (tail_drop),
     .o_adm_drop      (adm_drop),
     .o_frame_free       (frame_free),
-    .o_frame_free_handle(frame_free_handle)
+    .o_frame_free_handle(frame_free_handle),
+    .o_sup_held         (sup_held)
   );
 
   // A transmit side in reset flushes its queue; the interlink has no reset of its own.
@@ -575,6 +579,7 @@ module bnt_node
     .o_gen_valid  (gen_valid[GEN_REQ_SUP]),
     .i_gen_ready  (gen_ready[GEN_REQ_SUP]),
     .o_gen_req    (gen_req[GEN_REQ_SUP]),
+    .i_pace_hold  (sup_pace_hold),
     .o_proxy_index(proxy_index),
     .i_proxy_valid(proxy_valid),
     .i_proxy_mac  (proxy_mac),
@@ -625,8 +630,12 @@ module bnt_node
     .o_hdr_valid (hdr_valid[PORT_LOCAL]),
     .o_eof       (eof[PORT_LOCAL]),
     .o_eof_valid (eof_valid[PORT_LOCAL]),
-    .o_frame     (gen_frame)
+    .o_frame     (gen_frame),
+    .o_sup_open  (gen_sup_open)
   );
+
+  // supervision rounds wait on their last frame in the generator and in the buffer
+  assign sup_pace_hold = gen_sup_open || (sup_held != '0);
 
   // ---------------------------------------------------------------------------
   // TRANSMIT
