@@ -2,7 +2,9 @@
 module bnt_cell_alloc
   import bnt_pkg::*;
   import bnt_bqm_pkg::*;
-(
+#(
+    parameter int CELLS = NUM_CELLS  // smaller only for proofs, a multiple of 32 or below it
+) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
     input  slot_mask_t                                   i_slot_hot,
@@ -42,10 +44,10 @@ module bnt_cell_alloc
     output handle_t                                      o_frame_free_handle
 );
 
-  localparam int GROUP = 32;
-  localparam int GROUPS = NUM_CELLS / GROUP;
-  localparam int GROUP_W = $clog2(GROUPS);
+  localparam int GROUP = (CELLS < 32) ? CELLS : 32;
+  localparam int GROUPS = CELLS / GROUP;
   localparam int GROUP_IDX_W = $clog2(GROUP);
+  localparam int ADDR_W = $clog2(CELLS);
 
   // ---------------------------------------------------------------------------
   // DECLARATIONS
@@ -117,10 +119,10 @@ module bnt_cell_alloc
   logic pick;
 
   // reference counts
-  logic [NUM_CELLS-1:0] alloc_r;
-  logic [NUM_CELLS-1:0][REF_W-1:0] refcnt_r;
-  logic [NUM_CELLS-1:0][REF_W-1:0] refcnt_nxt;
-  logic [NUM_CELLS-1:0] pending;
+  logic [CELLS-1:0] alloc_r;
+  logic [CELLS-1:0][REF_W-1:0] refcnt_r;
+  logic [CELLS-1:0][REF_W-1:0] refcnt_nxt;
+  logic [CELLS-1:0] pending;
   logic ref_set;
   handle_t ref_set_handle;
 
@@ -172,7 +174,7 @@ module bnt_cell_alloc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slack_r <= slack_of(FREE_W'(NUM_CELLS));
+      slack_r <= slack_of(FREE_W'(CELLS));
     end else begin
       slack_r <= slack_nxt;
     end
@@ -334,7 +336,7 @@ module bnt_cell_alloc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_count_r  <= FREE_W'(NUM_CELLS);
+      free_count_r  <= FREE_W'(CELLS);
       list_count_r  <= '0;
       fresh_r       <= '0;
       free_head_r   <= '0;
@@ -376,7 +378,7 @@ module bnt_cell_alloc
   // Frames at reference count zero are found by a two-stage priority pick and
   // spliced whole onto the tail of the free list.
   always_comb begin
-    for (int c = 0; c < NUM_CELLS; c++) begin
+    for (int c = 0; c < CELLS; c++) begin
       pending[c] = alloc_r[c] && (refcnt_r[c] == '0);
     end
   end
@@ -401,7 +403,7 @@ module bnt_cell_alloc
       pick_handle_r <= '0;
       for (int g = GROUPS - 1; g >= 0; g--) begin
         if (group_any_r[g]) begin
-          pick_handle_r <= {GROUP_W'(g), group_idx_r[g]};
+          pick_handle_r <= handle_t'(g * GROUP) | handle_t'(group_idx_r[g]);
         end
       end
     end
@@ -449,7 +451,7 @@ module bnt_cell_alloc
   // REFERENCE COUNTS
   // ---------------------------------------------------------------------------
   always_comb begin
-    for (int c = 0; c < NUM_CELLS; c++) begin
+    for (int c = 0; c < CELLS; c++) begin
       logic [REF_W:0] sum;
       logic [REF_W:0] sub;
       sum = {1'b0, refcnt_r[c]};
@@ -536,25 +538,25 @@ module bnt_cell_alloc
   end
 
   bnt_ram_sp #(
-      .DEPTH(NUM_CELLS),
+      .DEPTH(CELLS),
       .WIDTH(CELL_W)
   ) u_link_ram (
       .i_clk  (i_clk),
       .i_en   (link_en),
       .i_we   (link_we_mux),
-      .i_addr (link_addr),
+      .i_addr (link_addr[ADDR_W-1:0]),
       .i_wdata(link_wdata),
       .o_rdata(o_link_data)
   );
 
   bnt_ram_sp #(
-      .DEPTH(NUM_CELLS),
+      .DEPTH(CELLS),
       .WIDTH($bits(frame_info_t))
   ) u_info_ram (
       .i_clk  (i_clk),
       .i_en   (info_en),
       .i_we   (info_we_mux),
-      .i_addr (info_addr),
+      .i_addr (info_addr[ADDR_W-1:0]),
       .i_wdata(info_wdata_mux),
       .o_rdata(info_rdata)
   );
@@ -569,13 +571,13 @@ module bnt_cell_alloc
   a_cell_accounting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (FREE_W + 1)'(free_count_r) + (FREE_W + 1)'(spare_total) + (FREE_W + 1)'(alloc_count_r)
-      == (FREE_W + 1)'(NUM_CELLS))
+      == (FREE_W + 1)'(CELLS))
   else
     $error("cell leak: free %0d spare %0d allocated %0d", free_count_r, spare_total, alloc_count_r);
 
   a_free_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (FREE_W + 1)'(list_count_r) + (FREE_W + 1)'(NUM_CELLS) - (FREE_W + 1)'(fresh_r)
+    (FREE_W + 1)'(list_count_r) + (FREE_W + 1)'(CELLS) - (FREE_W + 1)'(fresh_r)
       == (FREE_W + 1)'(free_count_r))
   else $error("free list count mismatch");
 
@@ -621,7 +623,7 @@ module bnt_cell_alloc
   always_comb begin
     ref_underflow = 1'b0;
     ref_overflow  = 1'b0;
-    for (int c = 0; c < NUM_CELLS; c++) begin
+    for (int c = 0; c < CELLS; c++) begin
       int unsigned adds;
       int unsigned subs;
       adds = int'(refcnt_r[c]) + int'(i_ref_inc && (i_ref_inc_handle == handle_t'(c)));
@@ -693,6 +695,99 @@ module bnt_cell_alloc
       want_open[w] |-> ##[0:127] (spare_valid_r[w] || !open_r[w]))
     else $error("open writer %0d starved of cells", w);
   end
+
+  // ---------------------------------------------------------------------------
+  // CELL OWNERSHIP
+  // ---------------------------------------------------------------------------
+  // A shadow of every cell: in use from its pop until its frame is spliced back, and
+  // owned by the frame it joined.
+  logic    [CELLS-1:0] in_use_r;
+  logic    [CELLS-1:0] owned_r;
+  handle_t [CELLS-1:0] owner_r;
+  logic    [ FREE_W:0] spliced_cells;
+  logic    [ FREE_W:0] owned_count;
+  logic    [ FREE_W:0] spare_count;
+  logic                owner_lost;
+  logic                ref_wrap;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_use_r <= '0;
+      owned_r  <= '0;
+      owner_r  <= '0;
+    end else begin
+      if (do_pop) begin
+        in_use_r[pop_cell] <= 1'b1;
+      end
+      for (int w = 0; w < NUM_INGRESS; w++) begin
+        if (take[w]) begin
+          owned_r[cell_now[w]] <= 1'b1;
+          owner_r[cell_now[w]] <= i_wr_word[w].sof ? spare_r[w] : head_r[w];
+        end
+      end
+      if (do_splice) begin
+        for (int c = 0; c < CELLS; c++) begin
+          if (owned_r[c] && (owner_r[c] == free_handle_r)) begin
+            in_use_r[c] <= 1'b0;
+            owned_r[c]  <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    spliced_cells = '0;
+    owned_count   = '0;
+    spare_count   = '0;
+    owner_lost    = 1'b0;
+    ref_wrap      = 1'b0;
+    for (int c = 0; c < CELLS; c++) begin
+      spliced_cells += (FREE_W + 1)'(owned_r[c] && (owner_r[c] == free_handle_r));
+      owned_count += (FREE_W + 1)'(owned_r[c]);
+      spare_count += (FREE_W + 1)'(in_use_r[c] && !owned_r[c]);
+      owner_lost |= owned_r[c] && !alloc_r[owner_r[c]]
+          && !((free_state_r != FREE_IDLE) && (owner_r[c] == free_handle_r));
+      ref_wrap |= refcnt_r[c] > REF_W'(NUM_EGRESS + 1);
+    end
+  end
+
+  for (genvar w = 0; w < NUM_INGRESS; w++) begin : g_take_check
+    a_take_spare :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take[w] |-> in_use_r[cell_now[w]] && !owned_r[cell_now[w]])
+    else $error("writer %0d took cell %0d, which is free or in a frame", w, cell_now[w]);
+  end
+
+  // no cell is given to two frames
+  a_pop_unused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) do_pop |-> !in_use_r[pop_cell])
+  else $error("cell %0d popped while in use", pop_cell);
+
+  // every frame is freed once, after its last reference, and gives back all its cells
+  a_free_after_last_ref :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick |-> alloc_r[pick_handle_r] && (refcnt_r[pick_handle_r] == '0))
+  else $error("frame %0d freed while referenced or not held", pick_handle_r);
+
+  a_splice_whole_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    do_splice |-> spliced_cells == (FREE_W + 1)'(splice_cells_r))
+  else
+    $error("frame %0d spliced %0d cells, owns %0d", free_handle_r, splice_cells_r, spliced_cells);
+
+  // reference counts stay within the writer and one copy per egress port
+  a_ref_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ref_wrap)
+  else $error("reference count past its bound");
+
+  // no cell leaks: every used cell is a spare or belongs to a held frame or the one being freed
+  a_no_leak :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !owner_lost && (owned_count == (FREE_W + 1)'(alloc_count_r))
+    && (spare_count == (FREE_W + 1)'(spare_total)))
+  else
+    $error("cell leak: %0d owned, %0d spare, %0d orphaned", owned_count, spare_count, owner_lost);
 `endif
 
 endmodule
