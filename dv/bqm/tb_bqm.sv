@@ -13,7 +13,7 @@ module tb_bqm;
   localparam int HEADER_WORD = 1;
   // PTP queue and its share, from the specification
   localparam int PTP_QUEUE = 2 * NUM_PRIO;
-  localparam int MODEL_QUEUES = PTP_QUEUE + 1;
+  localparam int MODEL_QUEUES = PTP_QUEUE + 2;  // local and transit half
   localparam int PTP_QUEUE_FRAMES = 32;
   localparam int PTP_SHARE_CELLS = 32;
 
@@ -168,6 +168,7 @@ module tb_bqm;
 
   // egress model
   copy_c model_q[NUM_EGRESS][MODEL_QUEUES][$];
+  bit last_ptp[NUM_EGRESS];  // last copy started was a PTP copy
   int sup_model[NUM_RING];  // own supervision copies reserved and not yet gone
   bit sup_zero_r[NUM_RING];  // sup_model was zero at the previous edge
   copy_c cur_copy[NUM_EGRESS];
@@ -297,14 +298,21 @@ module tb_bqm;
               last_cell_limit - PRIO7_RESERVE_CELLS : 0;
         end
         c.queue_limit = int'(cfg.queue_frame_limit);
-        if (c.queue == PTP_QUEUE) begin
-          c.cell_limit  = PTP_SHARE_CELLS;
-          c.queue_limit = PTP_QUEUE_FRAMES;
-        end
         c.queue_count = model_q[c.port][c.queue].size();
         foreach (open_rsv[i]) begin
           if ((open_rsv[i].port == c.port) && (open_rsv[i].queue == c.queue)) begin
             c.queue_count++;
+          end
+        end
+        // both halves of the PTP queue share one limit
+        if (c.queue >= PTP_QUEUE) begin
+          c.cell_limit  = PTP_SHARE_CELLS;
+          c.queue_limit = PTP_QUEUE_FRAMES;
+          c.queue_count = model_q[c.port][PTP_QUEUE].size() + model_q[c.port][PTP_QUEUE+1].size();
+          foreach (open_rsv[i]) begin
+            if ((open_rsv[i].port == c.port) && (open_rsv[i].queue >= PTP_QUEUE)) begin
+              c.queue_count++;
+            end
           end
         end
         c.queue_checked = cycle - flush_time[c.port] > FLUSH_SLACK;
@@ -373,6 +381,7 @@ module tb_bqm;
       end
     end else begin
       held = '{default: 1'b0};
+      last_ptp = '{default: 1'b0};
     end
   end
 
@@ -404,12 +413,23 @@ module tb_bqm;
     if (rd_desc[p] != cur_copy[p].desc) begin
       fail($sformatf("port %0d descriptor mismatch", p));
     end
-    for (int q = found_q + 1; q < MODEL_QUEUES; q++) begin
-      if ((model_q[p][q].size() != 0)
-          && (model_q[p][q][0].commit_time + PRIO_SLACK < sof_valid_time[p])) begin
+    // After a PTP copy one copy of another queue may go ahead of the PTP queue, and
+    // must when one waits.
+    for (int q = 0; q < MODEL_QUEUES; q++) begin
+      bit waits;
+      waits = (model_q[p][q].size() != 0)
+          && (model_q[p][q][0].commit_time + PRIO_SLACK < sof_valid_time[p]);
+      if (!waits) begin
+        continue;
+      end
+      if ((found_q >= PTP_QUEUE) && (q < PTP_QUEUE) && last_ptp[p]) begin
+        fail($sformatf("port %0d two PTP copies in a row while queue %0d waits", p, q));
+      end else if ((q > found_q) && !((found_q < PTP_QUEUE) && (q >= PTP_QUEUE) && last_ptp[p]))
+          begin
         fail($sformatf("port %0d queue %0d sent ahead of waiting queue %0d", p, found_q, q));
       end
     end
+    last_ptp[p] = found_q >= PTP_QUEUE;
   endfunction
 
   function automatic void check_word(int p);
@@ -532,7 +552,7 @@ module tb_bqm;
   function automatic void set_class(copy_c c, frame_class_e cls);
     c.desc.cls = cls;
     if (cls inside {CLASS_PTP_EVENT, CLASS_PTP_GENERAL, CLASS_PDELAY}) begin
-      c.queue = PTP_QUEUE;
+      c.queue = PTP_QUEUE + int'(c.transit);
     end else begin
       c.queue = 2 * c.prio + int'(c.transit);
     end

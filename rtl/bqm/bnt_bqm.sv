@@ -113,6 +113,7 @@ module bnt_bqm
   logic [LIMIT_W-1:0] low_limit;
   logic [NUM_EGRESS-1:0][LIMIT_W-1:0] low_room;
   logic [NUM_EGRESS-1:0][LIMIT_W-1:0] ptp_room;
+  logic [NUM_EGRESS-1:0][QLIM_W-1:0] ptp_frames;  // both halves of the PTP queue
 
   logic [QUEUE_W-1:0] rsv_queue;
   logic [NCELL_W-1:0] rsv_cells;
@@ -246,7 +247,7 @@ module bnt_bqm
         rsv_room = !i_egress_flush[p] && queue_room[p][rsv_queue]
             && !cell_room[p][QLIM_W] && (QLIM_W'(rsv_cells) <= cell_room[p][QLIM_W-1:0]);
         rsv_low_room = !low_room[p][QLIM_W] && (QLIM_W'(rsv_cells) <= low_room[p][QLIM_W-1:0]);
-        rsv_ptp_room = !i_egress_flush[p] && queue_room[p][PTP_QUEUE]
+        rsv_ptp_room = !i_egress_flush[p] && (ptp_frames[p] < QLIM_W'(PTP_QUEUE_FRAMES))
             && !ptp_room[p][QLIM_W] && (QLIM_W'(rsv_cells) <= ptp_room[p][QLIM_W-1:0]);
       end
     end
@@ -368,12 +369,9 @@ module bnt_bqm
       pframes[p]   = pframes_r[p] + QLIM_W'(charge);
       for (int q = 0; q < NUM_QUEUES; q++) begin
         qframes[p][q] = qframes_r[p][q] + QLIM_W'(charge && (charge_queue_r == QUEUE_W'(q)));
-        if (q == PTP_QUEUE) begin
-          queue_room[p][q] = qframes[p][q] < QLIM_W'(PTP_QUEUE_FRAMES);
-        end else begin
-          queue_room[p][q] = qframes[p][q] < i_cfg.queue_frame_limit;
-        end
+        queue_room[p][q] = qframes[p][q] < i_cfg.queue_frame_limit;
       end
+      ptp_frames[p] = qframes[p][PTP_QUEUE] + qframes[p][PTP_QUEUE+1];
       cell_room[p] = {1'b0, i_cfg.port_cell_limit} - {1'b0, pcells[p]};
       low_room[p]  = {1'b0, low_limit_r} - {1'b0, pcells[p]};
       ptp_room[p]  = LIMIT_W'(PTP_SHARE_CELLS) - {1'b0, ptp_cells[p]};
@@ -556,7 +554,7 @@ module bnt_bqm
     a_ptp_share_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ptp_cells_r[p] <= QLIM_W'(PTP_SHARE_CELLS)
-      && qframes_r[p][PTP_QUEUE] <= QLIM_W'(PTP_QUEUE_FRAMES))
+      && (qframes_r[p][PTP_QUEUE] + qframes_r[p][PTP_QUEUE+1]) <= QLIM_W'(PTP_QUEUE_FRAMES))
     else $error("port %0d PTP queue past its share", p);
 
     a_ptp_cells_floor :
@@ -566,7 +564,7 @@ module bnt_bqm
 
     a_ptp_queue_only :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      app_valid[p] |-> is_ptp(apply_entry.req.desc.cls) == (apply_queue == QUEUE_W'(PTP_QUEUE)))
+      app_valid[p] |-> is_ptp(apply_entry.req.desc.cls) == (apply_queue >= QUEUE_W'(PTP_QUEUE)))
     else $error("port %0d PTP queue entered by a copy of another class", p);
 
     a_port_frames_floor :

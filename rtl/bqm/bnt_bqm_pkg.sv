@@ -45,9 +45,10 @@ package bnt_bqm_pkg;
   // ---------------------------------------------------------------------------
   // QUEUES
   // ---------------------------------------------------------------------------
-  // Per egress port: index {prio, transit} for the priority queues, then the PTP queue.
+  // Per egress port: index {prio, transit} for the priority queues, then the local and
+  // the transit half of the PTP queue.
   localparam int PTP_QUEUE = 2 * NUM_PRIO;
-  localparam int NUM_QUEUES = PTP_QUEUE + 1;
+  localparam int NUM_QUEUES = PTP_QUEUE + 2;
   localparam int QUEUE_W = PRIO_W + 2;
   localparam int RSV_DEPTH = 8;
   localparam int RSV_PTR_W = 3;
@@ -115,7 +116,7 @@ package bnt_bqm_pkg;
 
   function automatic logic [QUEUE_W-1:0] queue_of(
       input frame_class_e cls, input logic [PRIO_W-1:0] prio, input logic transit);
-    return is_ptp(cls) ? QUEUE_W'(PTP_QUEUE) : {1'b0, prio, transit};
+    return is_ptp(cls) ? (QUEUE_W'(PTP_QUEUE) | QUEUE_W'(transit)) : {1'b0, prio, transit};
   endfunction
 
   // Cells charged to the port limit by a store-and-forward copy.

@@ -63,6 +63,11 @@ module bnt_egress_queue
   logic      [NUM_QUEUES-1:0][QCNT_W-1:0] qcnt_r;
   logic      [NUM_QUEUES-1:0]             nonempty;
   logic      [   QUEUE_W-1:0]             sel;
+  logic      [   QUEUE_W-1:0]             sel_low;
+  logic      [   QUEUE_W-1:0]             sel_ptp;
+  logic                                   low_any;
+  logic                                   ptp_any;
+  logic                                   last_ptp_r;  // last copy started was a PTP copy
   logic                                   any_queued;
   logic                                   deq_fire;
   logic                                   deq_wait_r;  // descriptor read in flight
@@ -128,16 +133,23 @@ module bnt_egress_queue
   // ---------------------------------------------------------------------------
   // SCHEDULER
   // ---------------------------------------------------------------------------
-  // Queue index is {prio, transit}, so the highest non-empty index wins.
+  // Queue index is {prio, transit}, so the highest non-empty index wins. The PTP queue,
+  // transit half first, goes ahead of them, but after a PTP copy one copy of another
+  // queue goes first if one waits. A flood of PTP-class frames then takes at most half
+  // of the port.
   always_comb begin
-    sel = '0;
+    sel_low = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       nonempty[q] = qcnt_r[q] != '0;
-      if (nonempty[q]) begin
-        sel = QUEUE_W'(q);
+      if (nonempty[q] && (q < PTP_QUEUE)) begin
+        sel_low = QUEUE_W'(q);
       end
     end
-    any_queued = |nonempty;
+    low_any = |nonempty[PTP_QUEUE-1:0];
+    ptp_any = |nonempty[NUM_QUEUES-1:PTP_QUEUE];
+    sel_ptp = nonempty[PTP_QUEUE+1] ? QUEUE_W'(PTP_QUEUE + 1) : QUEUE_W'(PTP_QUEUE);
+    sel = (ptp_any && !(last_ptp_r && low_any)) ? sel_ptp : sel_low;
+    any_queued = low_any || ptp_any;
   end
 
   // A new copy starts only after the previous one has left the output FIFO, so
@@ -157,12 +169,16 @@ module bnt_egress_queue
       deq_wait_r  <= 1'b0;
       deq_drop_r  <= 1'b0;
       deq_queue_r <= '0;
+      last_ptp_r  <= 1'b0;
     end else begin
       deq_wait_r <= deq_fire;
       if (deq_fire) begin
         deq_drop_r  <= i_flush;
         deq_queue_r <= sel;
         qcnt_r[sel] <= qcnt_r[sel] - 1'b1;
+      end
+      if (deq_fire && !i_flush) begin
+        last_ptp_r <= sel >= QUEUE_W'(PTP_QUEUE);
       end
       if (deq_wait_r) begin
         qhead_r[deq_queue_r] <= next_rdata;
