@@ -27,7 +27,9 @@ module tb_sup;
   logic                          gen_valid;
   logic                          gen_ready;
   gen_req_t                      gen_req;
-  logic                          pace_hold;
+  logic                          gen_open;
+  logic      [     NUM_RING-1:0] egress_held;
+  speed_e    [     NUM_RING-1:0] speed;
   logic      [PROXY_INDEX_W-1:0] proxy_index;
   logic                          proxy_valid;
   logic      [        MAC_W-1:0] proxy_mac;
@@ -53,7 +55,9 @@ module tb_sup;
       .o_gen_valid  (gen_valid),
       .i_gen_ready  (gen_ready),
       .o_gen_req    (gen_req),
-      .i_pace_hold  (pace_hold),
+      .i_gen_open   (gen_open),
+      .i_egress_held(egress_held),
+      .i_speed      (speed),
       .o_proxy_index(proxy_index),
       .i_proxy_valid(proxy_valid),
       .i_proxy_mac  (proxy_mac),
@@ -214,39 +218,47 @@ module tb_sup;
   end
 
   // ---------------------------------------------------------------------------
-  // PACING HOLD
+  // PACING HOLDS
   // ---------------------------------------------------------------------------
-  // As in the node, the hold rises in the cycle after a take and stays for the frame's
-  // way through the generator and the buffer, here a random time. Random extra holds
-  // stand for copies still queued.
-  bit pace_on;
-  int pace_left;
-  bit pace_prev_r;  // hold in the previous cycle
-  bit valid_prev_r;
-  int paced_loads;
+  // As in the node, the generator's hold rises in the cycle after a take and stays for a
+  // random time. Short random holds of A and B stand for copies still queued, and a
+  // port can be held for good.
+  bit                pace_on;
+  bit [NUM_RING-1:0] stuck;
+  bit                random_holds;
+  int                open_left;
+  bit                open_prev_r;  // generator hold in the previous cycle
+  bit                valid_prev_r;
+  int                paced_loads;
 
   always @(posedge clk) begin
     if (!rst_n || !pace_on) begin
-      pace_hold <= 1'b0;
-      pace_left <= 0;
-    end else if (gen_valid && gen_ready) begin
-      pace_hold <= 1'b1;
-      pace_left <= $urandom_range(200, 1);
-    end else if (pace_left > 1) begin
-      pace_left <= pace_left - 1;
+      gen_open    <= 1'b0;
+      egress_held <= stuck;
+      open_left   <= 0;
     end else begin
-      pace_hold <= $urandom_range(99) < 30;
-      pace_left <= 0;
+      if (gen_valid && gen_ready) begin
+        gen_open  <= 1'b1;
+        open_left <= $urandom_range(200, 1);
+      end else if (open_left > 1) begin
+        open_left <= open_left - 1;
+      end else begin
+        gen_open  <= 1'b0;
+        open_left <= 0;
+      end
+      for (int p = 0; p < NUM_RING; p++) begin
+        egress_held[p] <= stuck[p] || (random_holds && ($urandom_range(99) < 30));
+      end
     end
   end
 
   // A request after the first of a round is loaded only in a cycle without the hold.
   always @(posedge clk) begin
     if (rst_n && gen_valid && !valid_prev_r && mac_a_of(gen_req) != own_mac) begin
-      check(!pace_prev_r, "supervision request loaded while the pacing hold was high");
+      check(!open_prev_r, "supervision request loaded while the generator held the last one");
       paced_loads++;
     end
-    pace_prev_r  <= pace_hold;
+    open_prev_r  <= gen_open;
     valid_prev_r <= gen_valid;
   end
 
@@ -464,6 +476,56 @@ module tb_sup;
     check_starts(first, 3, enabled, 2);
     for (int r = first; r < round_q.size(); r++) begin
       check_round(r, (r + 1 < round_q.size()) ? round_q[r+1].first : take_q.size(), 1'b0);
+    end
+  endtask
+
+  // A port held for good is waited for once, then left out until it lets go, while the
+  // other port gets every frame.
+  task automatic test_stuck_port();
+    int     first;
+    int     count;
+    longint from;
+    mode       = MODE_HSR_SAN;
+    life_check = 1000;
+    ready_mode = READY_ALWAYS;
+    speed      = {SPEED_1000, SPEED_1000};
+    fill_table(4, 1'b0);
+    stuck        = 2'b01;
+    random_holds = 1'b0;
+    pace_on      = 1'b1;
+    first        = take_q.size();
+    from         = cycle;
+    sup_en       = 1'b1;
+    while (take_q.size() < first + 5) step();
+    sup_en = 1'b0;
+    wait_idle(50);
+    check(take_q[first].req.egress == 3'b011, $sformatf(
+          "own frame of the round to %03b", take_q[first].req.egress));
+    check(take_q[first+1].cycle - take_q[first].cycle >= 65_536, $sformatf(
+          "first frame past a stuck port after %0d cycles",
+          take_q[first+1].cycle - take_q[first].cycle
+          ));
+    for (int t = first + 1; t < first + 5; t++) begin
+      check(take_q[t].req.egress == 3'b010, $sformatf(
+            "take %0d with A stuck went to %03b", t, take_q[t].req.egress));
+    end
+    check(
+        take_q[first+4].cycle - take_q[first+1].cycle < 4 * 1_000, $sformatf(
+        "frames to B alone waited on A (%0d cycles)", take_q[first+4].cycle - take_q[first+1].cycle
+        ));
+
+    // A lets go: the next round goes to both
+    stuck  = 2'b00;
+    count  = take_q.size();
+    sup_en = 1'b1;
+    while (take_q.size() < count + 5) step();
+    sup_en = 1'b0;
+    wait_idle(50);
+    pace_on      = 1'b0;
+    random_holds = 1'b1;
+    for (int t = count; t < count + 5; t++) begin
+      check(take_q[t].req.egress == 3'b011, $sformatf(
+            "take %0d after A let go went to %03b", t, take_q[t].req.egress));
     end
   endtask
 
@@ -859,6 +921,9 @@ module tb_sup;
     cycle         = 0;
     sup_want      = 0;
     sup_seen      = 0;
+    speed         = {SPEED_1000, SPEED_1000};
+    stuck         = '0;
+    random_holds  = 1'b1;
     fill_table(0, 1'b0);
     if (!$value$plusargs("TEST=%s", test)) test = "all";
     step(5);
@@ -873,6 +938,7 @@ module tb_sup;
       test_disable();
       test_empty_table();
       test_pacing();
+      test_stuck_port();
       test_reset();
       check(sent_count == take_q.size(), $sformatf(
             "SUP_SENT counted %0d, %0d taken", sent_count, take_q.size()));

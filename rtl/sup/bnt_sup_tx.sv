@@ -13,7 +13,9 @@ module bnt_sup_tx
     output logic                         o_gen_valid,
     input  logic                         i_gen_ready,
     output gen_req_t                     o_gen_req,
-    input  logic                         i_pace_hold,
+    input  logic                         i_gen_open,     // last supervision frame in the generator
+    input  logic     [     NUM_RING-1:0] i_egress_held,  // A, B hold a copy of one
+    input  speed_e   [     NUM_RING-1:0] i_speed,
     output logic     [PROXY_INDEX_W-1:0] o_proxy_index,
     input  logic                         i_proxy_valid,
     input  logic     [        MAC_W-1:0] i_proxy_mac,
@@ -26,6 +28,9 @@ module bnt_sup_tx
   localparam logic [7:0] TLV_REDBOX = 8'd30;
   localparam logic [7:0] TLV_MAC_LEN = 8'd6;
   localparam egress_mask_t SUP_EGRESS = 3'b011;
+  // A held port is waited for 2^16, 2^19 or 2^22 cycles at 1000, 100 or 10 Mb/s, about
+  // ten maximum frames, before the next frame leaves it out.
+  localparam int WAIT_W = 23;
 
   typedef logic [NODE_FORGET_W:0] tick_count_t;
   typedef logic [PROXY_INDEX_W:0] scan_index_t;  // top bit: scan past the last entry
@@ -143,6 +148,69 @@ module bnt_sup_tx
   assign o_proxy_index = scan_index_r[PROXY_INDEX_W-1:0];
 
   // ---------------------------------------------------------------------------
+  // PACING
+  // ---------------------------------------------------------------------------
+  // A frame after the first of a round waits until the previous one has left the
+  // generator and no ring port holds a copy. The generator's hold rises in the cycle
+  // after the take, so the request register stays empty for that cycle. A port held
+  // past its wait is left out of the frames until it lets go, so that a congested or
+  // stuck port does not stop the supervision of the other.
+  logic                        pace_ready;
+  logic                        pace_go;
+  logic         [  WAIT_W-1:0] wait_r;
+  logic         [NUM_RING-1:0] skipped_r;  // left out of a frame while still held
+  logic         [NUM_RING-1:0] waited;
+  logic         [NUM_RING-1:0] free;
+  egress_mask_t                egress_nxt;
+  egress_mask_t                egress_r;
+
+  always_comb begin
+    for (int p = 0; p < NUM_RING; p++) begin
+      unique case (i_speed[p])
+        SPEED_100: waited[p] = wait_r[19];
+        SPEED_10:  waited[p] = wait_r[22];
+        default:   waited[p] = wait_r[16];
+      endcase
+    end
+    free       = ~i_egress_held;
+    pace_ready = next_full_r && enable && !req_valid_r && !i_gen_open;
+    if (free == '1) begin
+      pace_go = 1'b1;
+    end else if (free != '0) begin
+      pace_go = (i_egress_held & ~(skipped_r | waited)) == '0;
+    end else begin
+      pace_go = &waited;
+    end
+    egress_nxt = (free == '0) ? SUP_EGRESS : egress_mask_t'(free);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r    <= '0;
+      skipped_r <= '0;
+      egress_r  <= SUP_EGRESS;
+    end else begin
+      if (!pace_ready || load_next) begin
+        wait_r <= '0;
+      end else if (!wait_r[WAIT_W-1]) begin
+        wait_r <= wait_r + WAIT_W'(1);
+      end
+      for (int p = 0; p < NUM_RING; p++) begin
+        if (!i_egress_held[p]) begin
+          skipped_r[p] <= 1'b0;
+        end else if (load_next && (free != '0)) begin
+          skipped_r[p] <= 1'b1;
+        end
+      end
+      if (load_own) begin
+        egress_r <= SUP_EGRESS;
+      end else if (load_next) begin
+        egress_r <= egress_nxt;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // REQUEST
   // ---------------------------------------------------------------------------
   logic [MAC_W-1:0] req_mac_r;  // MacAddressA
@@ -151,10 +219,7 @@ module bnt_sup_tx
 
   assign take      = req_valid_r && i_gen_ready;
   assign load_own  = start;
-  // A frame after the first of a round waits until the previous one has been taken and
-  // has left the generator and the buffer. The hold rises in the cycle after the take,
-  // so the register stays empty for that cycle.
-  assign load_next = next_full_r && enable && !req_valid_r && !i_pace_hold;
+  assign load_next = pace_ready && pace_go;
   assign round_end = running_r && !req_valid_r && !scan_busy;
 
   always_ff @(posedge i_clk) begin
@@ -193,7 +258,7 @@ module bnt_sup_tx
   always_comb begin
     o_gen_req = '0;
     o_gen_req.kind = GEN_SUPERVISION;
-    o_gen_req.egress = SUP_EGRESS;
+    o_gen_req.egress = egress_r;
     o_gen_req.body = {
       SUP_PATH_VERSION,
       seq_r,
@@ -246,6 +311,15 @@ module bnt_sup_tx
       seq_r
   ) + SEQ_W'(1))
   else $error("SupSequenceNumber did not step by one");
+
+  a_egress_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_gen_valid |-> o_gen_req.egress != '0 && (o_gen_req.egress & ~SUP_EGRESS) == '0)
+  else $error("supervision request for no ring port or for the interlink");
+
+  a_paced_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_next |-> !i_gen_open)
+  else $error("supervision frame requested while the previous one is still in the generator");
 
   a_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sup_sent == $past(take))
