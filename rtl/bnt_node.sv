@@ -328,7 +328,6 @@ module bnt_node
   logic                                  gen_frame;
   logic                                  gen_sup_open;
   logic                [   NUM_RING-1:0] sup_held;
-  logic                                  sup_pace_hold;
   logic [NUM_RING-1:0][LINK_DELAY_W-1:0] link_delay;
   logic                [   NUM_RING-1:0] link_delay_valid;
   tc_ev_t                                tc_ev;
@@ -579,7 +578,9 @@ module bnt_node
     .o_gen_valid  (gen_valid[GEN_REQ_SUP]),
     .i_gen_ready  (gen_ready[GEN_REQ_SUP]),
     .o_gen_req    (gen_req[GEN_REQ_SUP]),
-    .i_pace_hold  (sup_pace_hold),
+    .i_gen_open   (gen_sup_open),
+    .i_egress_held(sup_held),
+    .i_speed      ({cfg.speed_b, cfg.speed_a}),
     .o_proxy_index(proxy_index),
     .i_proxy_valid(proxy_valid),
     .i_proxy_mac  (proxy_mac),
@@ -633,9 +634,6 @@ module bnt_node
     .o_frame     (gen_frame),
     .o_sup_open  (gen_sup_open)
   );
-
-  // supervision rounds wait on their last frame in the generator and in the buffer
-  assign sup_pace_hold = gen_sup_open || (sup_held != '0);
 
   // ---------------------------------------------------------------------------
   // TRANSMIT
