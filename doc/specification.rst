@@ -523,11 +523,15 @@ copies, and each queue is FIFO. Egress C serves its priorities in the same
 way. A frame is never preempted.
 
 Every copy of class PTP_EVENT, PTP_GENERAL or PDELAY, forwarded or
-generated, transit or local, goes to the PTP queue of its egress port
-instead. Each egress port serves its PTP queue first, ahead of priority 7,
-so a PTP message waits at most for the frame already in transmission and
-the PTP messages queued before it. Supervision frames and user frames of
-PCP 7 stay in the queues of priority 7 and never enter the PTP queue.
+generated, goes to the PTP queue of its egress port instead. The PTP queue
+has a transit and a local half, and its transit copies go first as in every
+priority. Each egress port serves its PTP queue ahead of priority 7, with
+one exception: after a PTP copy, a copy of another queue goes first if one
+is waiting. A PTP message therefore waits at most for the frame in
+transmission and, for each PTP message queued before it, one more frame. A
+source that floods PTP-class frames takes at most half of the port.
+Supervision frames and user frames of PCP 7 stay in the queues of priority
+7 and never enter the PTP queue.
 
 Egress frame content
 --------------------
@@ -743,9 +747,9 @@ PTP share
 ---------
 
 The PTP queue of each egress port has its own share, which no other copy
-can use. It admits a copy while it holds fewer than ``PTP_QUEUE_FRAMES``
-(32) copies and while its store-and-forward copies, this one included, hold
-at most ``PTP_SHARE_CELLS`` (32) cells. A copy is charged as for
+can use. It admits a copy while its two halves together hold fewer than
+``PTP_QUEUE_FRAMES`` (32) copies and while its store-and-forward copies,
+this one included, hold at most ``PTP_SHARE_CELLS`` (32) cells. A copy is charged as for
 PORT_CELL_LIMIT, from its reservation until it has been read. The share is
 fixed. QUEUE_FRAME_LIMIT and PORT_CELL_LIMIT do not apply to PTP copies,
 and PTP copies are not counted in them, so supervision frames and user
@@ -753,14 +757,19 @@ frames of PCP 7 can fill their queues and the priority-7 reserve without
 taking any room from PTP messages. A PTP copy refused by the share counts
 TX_TAIL_DROP like any other.
 
-Because the PTP queue is served first, a port running at line rate with
-supervision and PCP 7 load still sends its PTP messages at the rate they
-arrive, and the share only has to hold the PTP messages that arrive while
-one frame is in transmission. Each generated or forwarded PTP message of
-up to 128 bytes takes one cell. The share is a bound per port, not a
-reservation of free cells. A frame is still dropped at admission (RX_ADM_DROP)
-when the buffer has no 16 free cells at its first word, which the port
-limits do not rule out while every egress port is congested at once.
+Because the PTP queue gets at least every other frame, a port running at
+line rate with supervision and PCP 7 load still sends its PTP messages as
+long as they take less than half of the line rate, and the share only has
+to hold the PTP messages that arrive during a few frame times. Each
+generated or forwarded PTP message of up to 128 bytes takes one cell.
+
+The share is a bound per port, not a reservation of free cells. A frame,
+PTP or not, is still dropped at admission (RX_ADM_DROP) when the buffer has
+no 16 free cells at its first word. With the reset limits this is possible
+only when the egress ports are congested together, because 3 x 192 cells
+of PORT_CELL_LIMIT, 3 x 32 cells of PTP share and 4 x 16 cells of open
+reservations exceed the 512 cells of the buffer. Software that must rule it
+out keeps 3 x PORT_CELL_LIMIT at or below 352 cells.
 
 Cut-through reads and stall timeout
 -----------------------------------
@@ -1787,9 +1796,10 @@ the RCT as for any local frame (see `Local ingress`_).
 
 A round is paced by its egress ports, so that it never fills the queues of
 priority 7 of a slow port. The first frame of a round is requested at its
-start. Every later frame is requested only when the previous one has been
-taken by the generator, is no longer open in the generator, and neither
-egress A nor egress B holds a copy of an own supervision frame.
+start and goes to A and B. Every later frame is requested only when the
+previous one has been taken by the generator and is no longer open in the
+generator, and when neither egress A nor egress B holds a copy of an own
+supervision frame. It then goes to A and B.
 
 - The generator keeps a supervision frame open from the cycle it takes the
   request until ``SUP_SETTLE_CYCLES`` (128) core cycles after its end
@@ -1807,6 +1817,19 @@ the round. A reservation later than the settle time lets the round run one
 frame ahead, which the pacing then takes up again. The first frame of a
 round that was waiting for the previous round can follow that round's last
 frame without waiting.
+
+A port that still holds a copy is waited for at most 2^16, 2^19 or 2^22
+core cycles (about 0.17, 1.4 or 11 ms) at 1000, 100 or 10 Mb/s, which is
+about ten maximum frames, at the speed of the held port (of the slower one
+when both hold a copy). The wait runs from the moment the next frame could
+otherwise be requested. When the
+other port holds none by then, the next frame goes to the other port alone,
+and so do the later frames until the held port lets go of its copy. These
+frames are not sent on the held port, so a congested or stuck port does not
+stop the supervision of the other path. When both ports still hold a copy at
+the end of the wait, the frame goes to both, and the wait starts again for
+the frame after it. SUP_SENT counts every frame taken by the generator,
+whatever its ports.
 
 Each frame carries the 20 body bytes below after EtherType 0x88FB, then zero
 padding. SupSequenceNumber is a 16-bit counter that starts at 0 after a core
