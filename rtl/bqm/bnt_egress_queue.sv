@@ -38,6 +38,8 @@ module bnt_egress_queue
     output logic       [    QUEUE_W-1:0]               o_deq_queue,
     output logic                                       o_cells_ret,
     output logic       [    NCELL_W-1:0]               o_cells_ret_count,
+    output logic                                       o_cells_ret_ptp,
+    output logic                                       o_sup_done,
     output logic                                       o_flush_drop,
     output logic                                       o_busy,
     // transmit side
@@ -61,6 +63,11 @@ module bnt_egress_queue
   logic      [NUM_QUEUES-1:0][QCNT_W-1:0] qcnt_r;
   logic      [NUM_QUEUES-1:0]             nonempty;
   logic      [   QUEUE_W-1:0]             sel;
+  logic      [   QUEUE_W-1:0]             sel_low;
+  logic      [   QUEUE_W-1:0]             sel_ptp;
+  logic                                   low_any;
+  logic                                   ptp_any;
+  logic                                   last_ptp_r;  // last copy started was a PTP copy
   logic                                   any_queued;
   logic                                   deq_fire;
   logic                                   deq_wait_r;  // descriptor read in flight
@@ -126,16 +133,23 @@ module bnt_egress_queue
   // ---------------------------------------------------------------------------
   // SCHEDULER
   // ---------------------------------------------------------------------------
-  // Queue index is {prio, transit}, so the highest non-empty index wins.
+  // Queue index is {prio, transit}, so the highest non-empty index wins. The PTP queue,
+  // transit half first, goes ahead of them, but after a PTP copy one copy of another
+  // queue goes first if one waits. A flood of PTP-class frames then takes at most half
+  // of the port.
   always_comb begin
-    sel = '0;
+    sel_low = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       nonempty[q] = qcnt_r[q] != '0;
-      if (nonempty[q]) begin
-        sel = QUEUE_W'(q);
+      if (nonempty[q] && (q < PTP_QUEUE)) begin
+        sel_low = QUEUE_W'(q);
       end
     end
-    any_queued = |nonempty;
+    low_any = |nonempty[PTP_QUEUE-1:0];
+    ptp_any = |nonempty[NUM_QUEUES-1:PTP_QUEUE];
+    sel_ptp = nonempty[PTP_QUEUE+1] ? QUEUE_W'(PTP_QUEUE + 1) : QUEUE_W'(PTP_QUEUE);
+    sel = (ptp_any && !(last_ptp_r && low_any)) ? sel_ptp : sel_low;
+    any_queued = low_any || ptp_any;
   end
 
   // A new copy starts only after the previous one has left the output FIFO, so
@@ -155,12 +169,16 @@ module bnt_egress_queue
       deq_wait_r  <= 1'b0;
       deq_drop_r  <= 1'b0;
       deq_queue_r <= '0;
+      last_ptp_r  <= 1'b0;
     end else begin
       deq_wait_r <= deq_fire;
       if (deq_fire) begin
         deq_drop_r  <= i_flush;
         deq_queue_r <= sel;
         qcnt_r[sel] <= qcnt_r[sel] - 1'b1;
+      end
+      if (deq_fire && !i_flush) begin
+        last_ptp_r <= sel >= QUEUE_W'(PTP_QUEUE);
       end
       if (deq_wait_r) begin
         qhead_r[deq_queue_r] <= next_rdata;
@@ -371,13 +389,18 @@ module bnt_egress_queue
     o_flush_drop      = deq_fire && i_flush;
     o_cells_ret       = 1'b0;
     o_cells_ret_count = '0;
+    o_cells_ret_ptp   = 1'b0;
     if (finish && !desc_r.cut) begin
       o_cells_ret       = 1'b1;
       o_cells_ret_count = cells_of_len(desc_r.len);
+      o_cells_ret_ptp   = is_ptp(desc_r.cls);
     end else if (deq_wait_r && deq_drop_r && !desc_rdata.cut) begin
       o_cells_ret       = 1'b1;
       o_cells_ret_count = cells_of_len(desc_rdata.len);
+      o_cells_ret_ptp   = is_ptp(desc_rdata.cls);
     end
+    o_sup_done = (finish && is_own_sup(desc_r.cls, desc_r.in_port)) ||
+        (deq_wait_r && deq_drop_r && is_own_sup(desc_rdata.cls, desc_rdata.in_port));
     o_busy = (rd_state_r != RD_IDLE) || issue_r || push_r || (out_count != '0) || deq_wait_r;
   end
 
@@ -477,6 +500,11 @@ module bnt_egress_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_app_valid |-> !queued_r[i_app_desc.handle])
   else $error("port %0d second copy of handle %0d", PORT, i_app_desc.handle);
+
+  // a copy ends by its read or by a flush drop, never both in one cycle
+  a_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(finish && deq_wait_r && deq_drop_r))
+  else $error("port %0d read end and flush drop in one cycle", PORT);
 
   a_finish_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ref_dec |-> i_slot_hot[MY_SLOT])
