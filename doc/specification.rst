@@ -570,7 +570,9 @@ Duplicate discard
 The table holds 4,096 entries in four ways of 1,024. Each way has its own
 RAM and its own hash of {SA, sequence number}, so a key has one candidate
 entry in each way (its set of four). An entry holds the full key, a valid
-flag, ``fwd_a``, ``fwd_b``, ``deliv`` and a 10-bit age stamp.
+flag, ``fwd_a``, ``fwd_b``, ``deliv``, a 10-bit age stamp and three 2-bit
+copy counts, one for each ingress port (A, B and C). The copy counts feed
+the LRE counters (see `Redundancy statistics`_).
 
 Hashes
   The set index of way w is a CRC-10 of the 64-bit key {SA, sequence
@@ -612,6 +614,13 @@ Requests
   flight sees the in-flight update through a bypass, so two copies of one
   frame that meet in the pipeline see each other's update, and exactly
   one of them finds each bit clear.
+
+  A test-and-set can be marked as counted, with its ingress port. It adds
+  one to that port's copy count in the entry that it hits or allocates,
+  and the count saturates at 3. The bypass carries the counts as well, so
+  two counted copies that meet in the pipeline both land in the one entry.
+  A request that is not counted leaves the counts as they are, and an entry
+  allocated by it starts with all counts at 0.
 
   Each ring port writes the buffer in its own TDM slot behind its own
   receive crossing. The requests of two copies of one frame whose ends
@@ -672,10 +681,12 @@ Invariants
   and sequence number, and no node forwards its own frame.
 
 Flush
-  A flush lets the requests in flight finish and then invalidates one set
-  of every way per cycle, about 1,030 core cycles in all. Requests wait
-  while it runs. The table flushes itself after every core reset, and
-  every mode transition flushes it.
+  A flush lets the requests in flight finish and then reads and
+  invalidates one set of every way per two cycles, about 2,060 core cycles
+  in all. Requests wait while it runs. The table flushes itself after every
+  core reset, and every mode transition flushes it. The flush of a mode
+  transition counts the entries that it invalidates, and the flush after a
+  core reset counts nothing, because the table held unknown contents.
 
 Buffer and queues
 =================
@@ -1906,29 +1917,88 @@ port A, B and C.
    * - nodes, proxy nodes
      - NODE_COUNT, PROXY_COUNT
 
-LRE_UNIQUE, LRE_DUPLICATE and LRE_MULTI count each frame once, when the
-response to its first duplicate test returns, by the port it came from. A
-frame makes at most two tests. At its header decision it tests the forward
-bits of its cut-through copies, if it has any. At its end it tests the bits
-of its delivery and of its store-and-forward copies together, in one request.
-The first of these that asks for any bit counts. A frame that takes no
-duplicate test counts in none of them, and neither do interlink frames that
-take the own sequence number (their request sets all three bits and tests
-nothing), local frames, the second test of a copy parked by the hold rule,
-and the requests that clear a forward bit after a bad cut-through copy.
+LRE_UNIQUE, LRE_DUPLICATE and LRE_MULTI count duplicate-table entries, as
+the LRE counters of IEC 62439-3 do (Industrial communication networks, High
+availability automation networks, Part 3: Parallel Redundancy Protocol and
+High-availability Seamless Redundancy, clause 7, PRP/HSR Management
+Information Base, objects lreCntUniqueA to lreCntMultiC). Those count, per
+port, the entries of the duplicate discard for which no duplicate, one
+duplicate or more than one duplicate was received. We count an entry when
+it leaves the table, from the copy counts that it holds.
 
-- LRE_UNIQUE: the key had no live entry, so this is the first copy.
-- LRE_DUPLICATE: the key had a live entry, and no forward bit that the test
-  asked for (``fwd_a`` or ``fwd_b``) was set.
-- LRE_MULTI: the key had a live entry, and a forward bit that the test asked
-  for was set, so a copy has already passed this way.
+A frame adds one to the copy count of its ingress port in the entry of its
+key, at its first duplicate test that asks for any bit. A frame makes at
+most two tests. At its header decision it tests the forward bits of its
+cut-through copies, if it has any. At its end it tests the bits of its
+delivery and of its store-and-forward copies together, in one request. So a
+frame whose cut-through copy was not made (for example because its
+reservation failed) is counted by its end test. The following are never
+counted:
 
-The IEC 62439-3 counters count per table entry when the entry is dropped.
-We count per copy instead, at its test, because the entries hold no copy
-count. In a healthy ring the second copy of every frame counts LRE_DUPLICATE
-and LRE_MULTI stays 0. A test that asks for no forward bit (DANP, or a
-frame whose only destination is this node) counts every later copy as
-LRE_DUPLICATE.
+- a frame that takes no duplicate test, for example one dropped at
+  admission, a MODE_DROP frame or an untagged frame,
+- interlink frames that take the own sequence number (their request sets
+  all three bits and tests nothing) and local frames,
+- the second test of a copy parked by the hold rule,
+- the requests that clear a forward bit after a bad cut-through copy.
+
+An HSR-PRP injection that keeps the RCT sequence number tests its forward
+bits, so it is counted on port C.
+
+An entry leaves the table when its valid flag is cleared or another key is
+written over it:
+
+- aging: the scrubber invalidates it, or an allocation takes its way, after
+  it stopped being live,
+- eviction: an allocation takes its way while it is still live,
+- flush: a mode transition invalidates it.
+
+When an entry leaves, let n be the sum of its three copy counts. Every port
+whose count is not 0 counts the entry once, in one of the three counters:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - n
+     - Counter of each such port
+     - Meaning
+   * - 1
+     - LRE_UNIQUE
+     - no duplicate was received
+   * - 2
+     - LRE_DUPLICATE
+     - one duplicate was received
+   * - 3 or more
+     - LRE_MULTI
+     - more than one duplicate was received
+
+An entry whose counts are all 0 counts nothing. In a healthy HSR ring or
+PRP network every frame of another node gives one entry with one copy from
+A and one from B, which counts LRE_DUPLICATE once on A and once on B, and
+LRE_MULTI stays 0. With one path broken the entry counts LRE_UNIQUE on the
+port that received the frame. In HSR-PRP, a frame that both RedBoxes of a
+LAN pair inject reaches this node from C and from A and B, so its entry
+counts LRE_MULTI on all three ports. The counts do not depend on the order
+in which the copies reach the table.
+
+The counters lag the traffic. An entry leaves by aging within DUP_FORGET
+ticks plus one scrub pass (about 345 ticks) of its allocation, and with
+DUP_TICK 0 only eviction and a flush count. A write to MODE, also one that
+changes nothing, flushes the table and so counts every entry at once.
+CLEAR_COUNTERS clears the counters only, so an entry that leaves after the
+clear counts all its copies, also those seen before it. With DUP_FORGET 0
+no entry is live, every counted copy allocates an entry of its own, and
+each copy counts LRE_UNIQUE on its port.
+
+The counts match one entry per key and its copies exactly, unless a key's
+copies were split over two entries or one was lost:
+
+- a copy dropped at admission, by a mode transition or by a receive error
+  takes no test,
+- a copy tested after its entry was evicted or had aged starts a new entry,
+  so the key counts twice with fewer copies each,
+- a flush between two copies of a key splits them the same way.
 
 Errors and counters
 ===================
