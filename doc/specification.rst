@@ -617,10 +617,16 @@ Requests
 
   A test-and-set can be marked as counted, with its ingress port. It adds
   one to that port's copy count in the entry that it hits or allocates,
-  and the count saturates at 3. The bypass carries the counts as well, so
-  two counted copies that meet in the pipeline both land in the one entry.
-  A request that is not counted leaves the counts as they are, and an entry
-  allocated by it starts with all counts at 0.
+  and the count saturates at 3. A counted request that misses allocates an
+  entry even when its mask is empty. The bypass carries the counts as well,
+  so two counted copies that meet in the pipeline both land in the one live
+  entry. A request that is not counted leaves the counts as they are, and
+  an entry allocated by it starts with all counts at 0.
+
+  Scrubber visits (see Aging) take the free request slots and pass through
+  the same pipeline and bypass as requests. A visit and a request on one
+  set therefore see each other in slot order, and an entry leaves the table
+  exactly once, by whichever of the two comes first.
 
   Each ring port writes the buffer in its own TDM slot behind its own
   receive crossing. The requests of two copies of one frame whose ends
@@ -687,6 +693,10 @@ Flush
   core reset, and every mode transition flushes it. The flush of a mode
   transition counts the entries that it invalidates, and the flush after a
   core reset counts nothing, because the table held unknown contents.
+  Counts reach each LRE counter one per cycle, and a flush ends only once
+  all of its counts have, so a full table can stretch it to about 4,110
+  cycles. MODE_STATUS.DONE therefore finds every count of the flush in the
+  counters.
 
 Buffer and queues
 =================
@@ -1926,17 +1936,24 @@ port, the entries of the duplicate discard for which no duplicate, one
 duplicate or more than one duplicate was received. We count an entry when
 it leaves the table, from the copy counts that it holds.
 
-A frame adds one to the copy count of its ingress port in the entry of its
-key, at its first duplicate test that asks for any bit. A frame makes at
-most two tests. At its header decision it tests the forward bits of its
-cut-through copies, if it has any. At its end it tests the bits of its
-delivery and of its store-and-forward copies together, in one request. So a
-frame whose cut-through copy was not made (for example because its
-reservation failed) is counted by its end test. The following are never
+A frame makes at most two duplicate tests. At its header decision it tests
+the forward bits of its cut-through copies, if it has any. At its end it
+tests the bits of its delivery and of its store-and-forward copies
+together, in one request. A good frame of A, B or C that made a test asking
+for any bit adds one to the copy count of its ingress port in the entry of
+its key, once, with the request at its end. A good frame whose cut-through
+copy was tested at the header decision, but whose end tests no bit (it is
+neither delivered nor forwarded store-and-forward), sends a counted
+test-and-set with an empty mask at its end for this. A frame whose
+cut-through copy was not made (for example because its reservation failed)
+is counted only if its end test asks for a bit. The following are never
 counted:
 
+- a frame that is not good, also one whose cut-through copy was tested at
+  the header decision,
 - a frame that takes no duplicate test, for example one dropped at
-  admission, a MODE_DROP frame or an untagged frame,
+  admission, a MODE_DROP frame, an untagged frame or a frame whose every
+  reservation failed,
 - interlink frames that take the own sequence number (their request sets
   all three bits and tests nothing) and local frames,
 - the second test of a copy parked by the hold rule,
@@ -1989,13 +2006,15 @@ changes nothing, flushes the table and so counts every entry at once.
 CLEAR_COUNTERS clears the counters only, so an entry that leaves after the
 clear counts all its copies, also those seen before it. With DUP_FORGET 0
 no entry is live, every counted copy allocates an entry of its own, and
-each copy counts LRE_UNIQUE on its port.
+each copy counts LRE_UNIQUE on its port. This holds also for two copies that
+meet in the pipeline, because an entry seen through the bypass is not live
+either.
 
 The counts match one entry per key and its copies exactly, unless a key's
 copies were split over two entries or one was lost:
 
-- a copy dropped at admission, by a mode transition or by a receive error
-  takes no test,
+- a copy dropped at admission or by a mode transition, a bad copy and a
+  copy whose every reservation failed are not counted,
 - a copy tested after its entry was evicted or had aged starts a new entry,
   so the key counts twice with fewer copies each,
 - a flush between two copies of a key splits them the same way.
