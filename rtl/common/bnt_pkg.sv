@@ -303,6 +303,8 @@ package bnt_pkg;
     logic [SEQ_W-1:0]     seq;
     dup_bits_t            mask;
     dup_op_e              op;
+    logic                 count;  // add one to the copy count of in_port
+    port_e                in_port;
     logic [DUP_TAG_W-1:0] tag;
   } dup_req_t;
 
