@@ -1,6 +1,7 @@
 module tb_dup;
 
   import bnt_pkg::*;
+  import bnt_dup_pkg::*;
 
   localparam int SETS = 1024;
   localparam int AGE_PERIOD = 1024;
@@ -26,6 +27,7 @@ module tb_dup;
   logic     [         23:0] tick_cycles;
   logic                     flush;
   logic                     flush_busy;
+  lre_class_t [NUM_EGRESS-1:0] lre;
 
   bnt_dup u_dut (
       .i_clk         (clk),
@@ -38,7 +40,8 @@ module tb_dup;
       .i_forget_ticks(forget_ticks),
       .i_tick_cycles (tick_cycles),
       .i_flush       (flush),
-      .o_flush_busy  (flush_busy)
+      .o_flush_busy  (flush_busy),
+      .o_lre         (lre)
   );
 
   initial clk = 1'b0;
@@ -54,6 +57,7 @@ module tb_dup;
     logic [SEQ_W-1:0] seq;
     dup_bits_t        bits;
     longint           born;
+    int               copies[NUM_EGRESS];
   } ref_entry_t;
 
   typedef struct {
@@ -75,6 +79,9 @@ module tb_dup;
   int         responses;
   int         hits;
   int         evictions;
+  int         lre_dut[NUM_EGRESS][3];  // index 0 unique, 1 duplicate, 2 multi
+  int         lre_ref[NUM_EGRESS][3];
+  int         lre_checks;
   longint     cycle;
   longint     now_ticks;  // absolute age ticks since reset
   longint     tick_count;
@@ -109,6 +116,17 @@ module tb_dup;
     return (now_ticks - table_ref[index].born) < longint'(limit);
   endfunction
 
+  // An entry that leaves counts once on every port that sent it a copy
+  function automatic void ref_leave(ref_entry_t entry);
+    int total;
+    int kind;
+    total = 0;
+    foreach (entry.copies[p]) total += entry.copies[p];
+    if (total == 0) return;
+    kind = (total >= 3) ? 2 : total - 1;
+    foreach (entry.copies[p]) if (entry.copies[p] != 0) lre_ref[p][kind]++;
+  endfunction
+
   function automatic void ref_access(dup_req_t r);
     expect_t e;
     int      hit_way;
@@ -141,7 +159,10 @@ module tb_dup;
       end else begin
         table_ref[index].bits = table_ref[index].bits & ~r.mask;
       end
-    end else if (r.op == DUP_OP_SET && r.mask != '0) begin
+      if (r.op == DUP_OP_SET && r.count && table_ref[index].copies[r.in_port] < 3) begin
+        table_ref[index].copies[r.in_port]++;
+      end
+    end else if (r.op == DUP_OP_SET && (r.mask != '0 || r.count)) begin
       victim = -1;
       for (int w = 0; w < DUP_WAYS; w++) begin
         if (victim < 0 && !is_live(slot(w, hash(w, r.mac, r.seq)))) begin
@@ -161,7 +182,9 @@ module tb_dup;
         end
       end
       index = slot(victim, hash(victim, r.mac, r.seq));
-      table_ref[index] = '{mac: r.mac, seq: r.seq, bits: r.mask, born: now_ticks};
+      if (table_ref.exists(index)) ref_leave(table_ref[index]);
+      table_ref[index] = '{mac: r.mac, seq: r.seq, bits: r.mask, born: now_ticks, copies: '{0, 0, 0}};
+      if (r.count) table_ref[index].copies[r.in_port] = 1;
     end
     expect_q.push_back(e);
   endfunction
@@ -179,10 +202,22 @@ module tb_dup;
     if (!rst_prev) begin
       won = 1'b0;
       table_ref.delete();
+      foreach (lre_ref[p, k]) begin
+        lre_ref[p][k] = 0;
+        lre_dut[p][k] = 0;
+      end
       expect_q.delete();
       now_ticks  = 0;
       tick_count = 0;
       limit      = 0;
+    end
+
+    if (rst_n) begin
+      for (int p = 0; p < NUM_EGRESS; p++) begin
+        if (lre[p].unique_entry) lre_dut[p][0]++;
+        if (lre[p].duplicate) lre_dut[p][1]++;
+        if (lre[p].multi) lre_dut[p][2]++;
+      end
     end
 
     fired = rst_n && req_valid && req_ready;
@@ -226,6 +261,7 @@ module tb_dup;
     end
     limit = (int'(forget_ticks) > AGE_HALF) ? AGE_HALF : int'(forget_ticks);
     if (flush && !flush_busy) begin
+      foreach (table_ref[i]) ref_leave(table_ref[i]);
       table_ref.delete();
       won = 1'b0;
     end
@@ -299,6 +335,8 @@ module tb_dup;
     r.seq  = seq;
     r.op   = op;
     r.mask = mask;
+    r.count = (op == DUP_OP_SET) && ($urandom_range(3) != 0);
+    r.in_port = port_e'($urandom_range(NUM_EGRESS - 1));
     r.tag  = next_tag;
     next_tag++;
     pending_q.push_back(r);
@@ -340,6 +378,34 @@ module tb_dup;
     flush <= 1'b0;
     repeat (2) @(posedge clk);
     wait_idle();
+    check_lre();
+  endtask
+
+  // After a flush every entry has left, so the counts must agree in full
+  task automatic check_lre();
+    lre_checks++;
+    foreach (lre_ref[p, k]) begin
+      if (lre_dut[p][k] != lre_ref[p][k]) begin
+        $error("port %0d class %0d: %0d entries counted, expected %0d", p, k, lre_dut[p][k],
+               lre_ref[p][k]);
+        errors++;
+      end
+    end
+  endtask
+
+  // Counted request with a given port
+  task automatic post_copy(logic [MAC_W-1:0] mac, logic [SEQ_W-1:0] seq, dup_bits_t mask,
+                           port_e port);
+    dup_req_t r;
+    r.mac     = mac;
+    r.seq     = seq;
+    r.op      = DUP_OP_SET;
+    r.mask    = mask;
+    r.count   = 1'b1;
+    r.in_port = port;
+    r.tag     = next_tag;
+    next_tag++;
+    pending_q.push_back(r);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -608,6 +674,48 @@ module tb_dup;
     wait_idle();
   endtask
 
+  // Copy counts of known keys, with counts written out by hand
+  task automatic test_counts();
+    int base_count[NUM_EGRESS][3];
+    int expected[NUM_EGRESS][3];
+    logic [MAC_W-1:0] mac;
+    set_timing(400, 384000);
+    flush_table();
+    foreach (base_count[p, k]) base_count[p][k] = lre_dut[p][k];
+    mac = 48'hF0_00_00_00_00_00;
+    post_copy(mac, 16'd1, 3'b010, PORT_A);  // A then B: duplicate on A and B
+    post_copy(mac, 16'd1, 3'b100, PORT_B);
+    post_copy(mac, 16'd2, 3'b010, PORT_A);  // A only: unique on A
+    post_copy(mac, 16'd3, 3'b001, PORT_B);  // B, A and C: multi on all three
+    post_copy(mac, 16'd3, 3'b010, PORT_A);
+    post_copy(mac, 16'd3, 3'b011, PORT_C);
+    post_copy(mac, 16'd4, 3'b000, PORT_A);  // empty mask, twice on A: duplicate on A
+    post_copy(mac, 16'd4, 3'b000, PORT_A);
+    request(mac, 16'd5, DUP_OP_SET, 3'b111);  // whatever its own count, then a copy from C
+    post_copy(mac, 16'd6, 3'b001, PORT_C);
+    post_copy(mac, 16'd6, 3'b001, PORT_C);
+    post_copy(mac, 16'd6, 3'b001, PORT_C);
+    post_copy(mac, 16'd6, 3'b001, PORT_C);  // saturates: multi on C
+    drain();
+    flush_table();
+    foreach (expected[p, k]) expected[p][k] = 0;
+    expected[PORT_A][1] = 2;
+    expected[PORT_B][1] = 1;
+    expected[PORT_A][0] = 1;
+    expected[PORT_A][2] = 1;
+    expected[PORT_B][2] = 1;
+    expected[PORT_C][2] = 2;
+    foreach (expected[p, k]) begin
+      // key 5 was posted with a random count, so its port may add one
+      if (lre_dut[p][k] - base_count[p][k] != expected[p][k]
+          && !(lre_dut[p][k] - base_count[p][k] == expected[p][k] + 1 && k == 0)) begin
+        $error("directed counts: port %0d class %0d counted %0d, expected %0d", p, k,
+               lre_dut[p][k] - base_count[p][k], expected[p][k]);
+        errors++;
+      end
+    end
+  endtask
+
   task automatic test_random();
     int count;
     count = 6000;
@@ -660,6 +768,7 @@ module tb_dup;
     responses    = 0;
     hits         = 0;
     evictions    = 0;
+    lre_checks   = 0;
     cycle        = 0;
     rst_prev     = 1'b0;
     next_tag     = '0;
@@ -684,10 +793,12 @@ module tb_dup;
     if (test == "all" || test == "dup_evict") test_evict();
     if (test == "all" || test == "dup_flush") test_flush();
     if (test == "all" || test == "dup_reset") test_reset();
+    if (test == "all" || test == "dup_counts") test_counts();
     if (test == "all" || test == "dup_random") test_random();
+    flush_table();
 
-    $display("tb_dup %s: %0d responses, %0d hits, %0d evictions, %0d cycles", test, responses,
-             hits, evictions, cycle);
+    $display("tb_dup %s: %0d responses, %0d hits, %0d evictions, %0d count checks, %0d cycles",
+             test, responses, hits, evictions, lre_checks, cycle);
     if (responses == 0) begin
       $error("no response checked");
       errors++;

@@ -15,7 +15,8 @@ module bnt_dup
     input  logic     [DUP_AGE_W-1:0] i_forget_ticks,
     input  logic     [         23:0] i_tick_cycles,
     input  logic                     i_flush,
-    output logic                     o_flush_busy
+    output logic                     o_flush_busy,
+    output lre_class_t [NUM_EGRESS-1:0] o_lre  // one entry counted per port and class
 );
 
   localparam int WAYS = DUP_WAYS;
@@ -64,32 +65,50 @@ module bnt_dup
   // ---------------------------------------------------------------------------
   table_state_e             state_r;
   logic         [SET_W-1:0] clear_set_r;
+  logic                     clear_write_r;  // second cycle of a set: write, and count what was read
+  logic                     count_flush_r;  // the flush counts its entries
   logic                     pipe_empty;
   logic                     clearing;
+  logic                     lre_idle;
 
   assign clearing = (state_r == TABLE_CLEAR);
 
+  // The flush after a core reset counts nothing, because the RAMs hold
+  // whatever they held before it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= TABLE_DRAIN;
-      clear_set_r <= '0;
+      state_r       <= TABLE_DRAIN;
+      clear_set_r   <= '0;
+      clear_write_r <= 1'b0;
+      count_flush_r <= 1'b0;
     end else begin
       case (state_r)
         TABLE_RUN: begin
           if (i_flush) begin
-            state_r <= TABLE_DRAIN;
+            state_r       <= TABLE_DRAIN;
+            count_flush_r <= 1'b1;
           end
         end
         TABLE_DRAIN: begin
-          clear_set_r <= '0;
+          clear_set_r   <= '0;
+          clear_write_r <= 1'b0;
           if (pipe_empty) begin
             state_r <= TABLE_CLEAR;
           end
         end
         TABLE_CLEAR: begin
-          clear_set_r <= clear_set_r + 1'b1;
-          if (clear_set_r == LAST_SET) begin
-            state_r <= TABLE_RUN;
+          clear_write_r <= !clear_write_r;
+          if (clear_write_r) begin
+            clear_set_r <= clear_set_r + 1'b1;
+            if (clear_set_r == LAST_SET) begin
+              state_r <= TABLE_COUNT;
+            end
+          end
+        end
+        TABLE_COUNT: begin
+          if (lre_idle) begin
+            state_r       <= TABLE_RUN;
+            count_flush_r <= 1'b0;
           end
         end
         default: state_r <= TABLE_DRAIN;
@@ -97,7 +116,7 @@ module bnt_dup
     end
   end
 
-  assign o_flush_busy = (state_r != TABLE_RUN);
+  assign o_flush_busy = (state_r != TABLE_RUN);  // also while the flush's counts go out
 
   // ---------------------------------------------------------------------------
   // SLOTS AND SCRUB PACING
@@ -162,8 +181,8 @@ module bnt_dup
     logic       [SET_W-1:0] ram_addr;
     dup_entry_t             ram_wdata;
 
-    assign ram_we    = s4_we_r[w] || clearing;
-    assign ram_en    = s1_r.valid || ram_we;
+    assign ram_we    = s4_we_r[w] || (clearing && clear_write_r);
+    assign ram_en    = s1_r.valid || ram_we || clearing;
     assign ram_addr  = clearing ? clear_set_r : (s4_we_r[w] ? s4_set_r[w] : s1_r.set[w]);
     assign ram_wdata = clearing ? '0 : s4_data_r;
 
@@ -231,6 +250,8 @@ module bnt_dup
   way_vec_t                            s3_live_r;
   way_vec_t                            s3_match_r;
   way_vec_t                            s3_stale_r;  // valid but no longer live
+  way_vec_t                            s3_valid_r;
+  copy_counts_t [WAYS-1:0]             s3_copies_r;
   logic      [WAYS-1:0][DUP_AGE_W-1:0] s3_age_r;
   dup_bits_t [WAYS-1:0]                s3_bits_r;
   logic      [WAYS-1:0][DUP_AGE_W-1:0] s3_stamp_r;
@@ -244,6 +265,8 @@ module bnt_dup
       s3_age_r   <= '0;
       s3_bits_r  <= '0;
       s3_stamp_r <= '0;
+      s3_valid_r <= '0;
+      s3_copies_r <= '0;
     end else begin
       s3_r <= s2_r;
       for (int w = 0; w < WAYS; w++) begin
@@ -253,6 +276,8 @@ module bnt_dup
         s3_age_r[w]   <= age[w];
         s3_bits_r[w]  <= entry[w].bits;
         s3_stamp_r[w] <= entry[w].stamp;
+        s3_valid_r[w] <= entry[w].valid;
+        s3_copies_r[w] <= entry[w].copies;
       end
     end
   end
@@ -270,6 +295,16 @@ module bnt_dup
   dup_bits_t             old_bits;
   dup_bits_t             new_bits;
   logic                  allocate;
+  logic                  counted;
+
+  function automatic copy_counts_t add_copy(copy_counts_t counts, logic add, port_e port);
+    add_copy = counts;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      if (add && (port == port_e'(p)) && (counts[p] != '1)) begin
+        add_copy[p] = counts[p] + 1'b1;
+      end
+    end
+  endfunction
 
   assign hit_vec = s3_live_r & s3_match_r;
   assign hit = |hit_vec;
@@ -308,7 +343,8 @@ module bnt_dup
   assign old_bits = hit ? s3_bits_r[hit_way] : '0;
   assign new_bits = (s3_r.req.op == DUP_OP_SET) ? (old_bits | s3_r.req.mask)
                                                 : (old_bits & ~s3_r.req.mask);
-  assign allocate = !hit && (s3_r.req.op == DUP_OP_SET) && (s3_r.req.mask != '0);
+  assign counted = s3_r.req.count && (s3_r.req.op == DUP_OP_SET);
+  assign allocate = !hit && (s3_r.req.op == DUP_OP_SET) && ((s3_r.req.mask != '0) || counted);
 
   // ---------------------------------------------------------------------------
   // STAGE 4, RAM WRITE AND RESPONSE
@@ -337,6 +373,7 @@ module bnt_dup
         s4_data_r.seq    <= s3_r.req.seq;
         s4_data_r.bits   <= new_bits;
         s4_data_r.stamp  <= s3_stamp_r[hit_way];
+        s4_data_r.copies <= add_copy(s3_copies_r[hit_way], counted, s3_r.req.in_port);
       end else if (s3_r.valid && allocate) begin
         s4_we_r[victim] <= 1'b1;
         s4_data_r.valid <= 1'b1;
@@ -344,9 +381,92 @@ module bnt_dup
         s4_data_r.seq   <= s3_r.req.seq;
         s4_data_r.bits  <= s3_r.req.mask;
         s4_data_r.stamp <= s3_r.now;
+        s4_data_r.copies <= add_copy('0, counted, s3_r.req.in_port);
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // ENTRIES LEAVING
+  // ---------------------------------------------------------------------------
+  // An entry leaves when the scrubber invalidates it, when an allocation takes
+  // its way (aged or evicted), or when a counting flush clears its set. The
+  // bypass makes a visit and a request on one set see each other, so each
+  // entry leaves once.
+  way_vec_t                drop_r;
+  copy_counts_t [WAYS-1:0] drop_copies_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r        <= '0;
+      drop_copies_r <= '0;
+    end else begin
+      drop_r <= '0;
+      for (int w = 0; w < WAYS; w++) begin
+        drop_copies_r[w] <= clearing ? rdata[w].copies : s3_copies_r[w];
+      end
+      if (clearing && clear_write_r && count_flush_r) begin
+        for (int w = 0; w < WAYS; w++) begin
+          drop_r[w] <= rdata[w].valid;
+        end
+      end else if (s3_r.valid && s3_r.scrub) begin
+        drop_r <= s3_stale_r;
+      end else if (s3_r.valid && allocate) begin
+        drop_r[victim] <= s3_valid_r[victim];
+      end
+    end
+  end
+
+  // LRE COUNTS
+  // Up to four entries leave in a cycle, and each counter takes one a cycle,
+  // so every counter keeps what it is owed.
+  localparam int NUM_CLASSES = $bits(lre_class_t);
+
+  logic [NUM_EGRESS-1:0][NUM_CLASSES-1:0][LRE_ACC_W-1:0] acc_r;
+  logic [NUM_EGRESS-1:0][NUM_CLASSES-1:0][$clog2(WAYS+1)-1:0] acc_add;
+  logic [NUM_EGRESS-1:0][NUM_CLASSES-1:0] acc_emit;
+  lre_class_t [WAYS-1:0] drop_class;
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      logic [COPY_W+1:0] total;
+      total = '0;
+      for (int p = 0; p < NUM_EGRESS; p++) begin
+        total = total + (COPY_W + 2)'(drop_copies_r[w][p]);
+      end
+      drop_class[w].unique_entry = drop_r[w] && (total == (COPY_W + 2)'(1));
+      drop_class[w].duplicate    = drop_r[w] && (total == (COPY_W + 2)'(2));
+      drop_class[w].multi        = drop_r[w] && (total >= (COPY_W + 2)'(3));
+    end
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        acc_add[p][k] = '0;
+        for (int w = 0; w < WAYS; w++) begin
+          acc_add[p][k] = acc_add[p][k]
+              + $clog2(WAYS + 1)'(drop_class[w][k] && (drop_copies_r[w][p] != '0));
+        end
+        acc_emit[p][k] = (acc_r[p][k] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_EGRESS; p++) begin
+        for (int k = 0; k < NUM_CLASSES; k++) begin
+          acc_r[p][k] <= acc_r[p][k] + LRE_ACC_W'(acc_add[p][k]) - LRE_ACC_W'(acc_emit[p][k]);
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_lre_out
+    assign o_lre[p] = lre_class_t'(acc_emit[p]);
+  end
+
+  assign lre_idle = (drop_r == '0) && (acc_r == '0);
 
   assign pipe_empty = !s1_r.valid && !s2_r.valid && !s3_r.valid && (s4_we_r == '0);
 
@@ -357,6 +477,16 @@ module bnt_dup
   // Slots
   a_ready_every_other :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready |=> !o_req_ready);
+  a_count_is_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (fire && i_req.count) |-> ((i_req.op == DUP_OP_SET) && (i_req.in_port != PORT_LOCAL)));
+  for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_lre_assert
+    for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_class
+      a_lre_acc_room :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          acc_r[p][k] <= {LRE_ACC_W{1'b1}} - LRE_ACC_W'(WAYS));
+    end
+  end
   a_no_accept_while_flushing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush_busy |-> !o_req_ready);
   a_read_write_apart :
