@@ -38,6 +38,8 @@ module bnt_fwd
     input  logic       [   NUM_EGRESS-1:0]            i_cut_end_bad,
     input  logic       [   NUM_EGRESS-1:0][MAC_W-1:0] i_cut_end_sa,
     input  logic       [   NUM_EGRESS-1:0][SEQ_W-1:0] i_cut_end_seq,
+    input  logic       [     NUM_RING-1:0]            i_tx_flush,
+    input  logic       [     NUM_RING-1:0]            i_underrun,
     /* verilator lint_off UNUSEDSIGNAL */  // the generator takes its own entries
     input  logic       [  NUM_INGRESS-1:0]            i_ctx_avail,
     input  ptp_ctx_t   [  NUM_INGRESS-1:0]            i_ctx_next,
@@ -61,8 +63,7 @@ module bnt_fwd
     input  logic       [PROXY_INDEX_W-1:0]            i_proxy_index,
     output logic                                      o_proxy_valid,
     output logic       [        MAC_W-1:0]            o_proxy_mac,
-    output logic       [PROXY_COUNT_W-1:0]            o_proxy_count,
-    output lre_ev_t    [   NUM_EGRESS-1:0]            o_lre_ev
+    output logic       [PROXY_COUNT_W-1:0]            o_proxy_count
 );
 
   localparam int NUM_IN = NUM_INGRESS;  // A, B, C and the local generator
@@ -445,12 +446,15 @@ module bnt_fwd
       .i_cut_end_bad   (i_cut_end_bad),
       .i_cut_end_sa    (i_cut_end_sa),
       .i_cut_end_seq   (i_cut_end_seq),
+      .i_egress_idle   (i_egress_idle),
+      .i_tx_flush      (i_tx_flush),
+      .i_underrun      (i_underrun),
+      .i_speed         ({i_cfg.speed_b, i_cfg.speed_a}),
       .o_fwd_discard   (fwd_discard),
       .o_deliv_discard (deliv_discard),
       .o_frame_done    (frame_done),
       .o_dup_idle      (dup_idle),
-      .o_cut_slot_busy (cut_slot_busy),
-      .o_lre_ev        (o_lre_ev)
+      .o_cut_slot_busy (cut_slot_busy)
   );
 
   // ---------------------------------------------------------------------------

@@ -5,10 +5,7 @@ module bnt_fwd_commit
   import bnt_fwd_pkg::*;
 #(
     parameter int DUP_FIFO_DEPTH = 4,
-    parameter int PEND_DEPTH = 8,
-    // A cut-through copy dropped by a transmit reset never reports its end, so
-    // its key is let go after the longest frame at 10 Mb/s, with margin.
-    parameter int CUT_TIMEOUT_CYCLES = 1_048_575
+    parameter int PEND_DEPTH = 8
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
@@ -26,7 +23,9 @@ module bnt_fwd_commit
     output dup_req_t                             o_dup_req,
     output logic                                 o_dup_req_valid,
     input  logic                                 i_dup_req_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the old bits decide
     input  dup_rsp_t                             i_dup_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                 i_dup_rsp_valid,
     input  logic                                 i_dup_flush,
     /* verilator lint_off UNUSEDSIGNAL */  // the interlink egress never carries a cut-through copy
@@ -34,20 +33,31 @@ module bnt_fwd_commit
     input  logic     [NUM_EGRESS-1:0]            i_cut_end_bad,
     input  logic     [NUM_EGRESS-1:0][MAC_W-1:0] i_cut_end_sa,
     input  logic     [NUM_EGRESS-1:0][SEQ_W-1:0] i_cut_end_seq,
+    input  logic     [NUM_EGRESS-1:0]            i_egress_idle,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [  NUM_RING-1:0]            i_tx_flush,        // transmit path held in reset
+    input  logic     [  NUM_RING-1:0]            i_underrun,
+    input  speed_e   [  NUM_RING-1:0]            i_speed,
     output logic                                 o_fwd_discard,
     output logic                                 o_deliv_discard,
     output logic                                 o_frame_done,      // end slot of a counted frame
     output logic                                 o_dup_idle,
-    output logic     [  NUM_RING-1:0]            o_cut_slot_busy,   // key slot taken or about to be
-    output lre_ev_t  [NUM_EGRESS-1:0]            o_lre_ev
+    output logic     [  NUM_RING-1:0]            o_cut_slot_busy    // key slot taken or about to be
 );
 
   localparam int RES_W = $clog2(RES_DEPTH);
   localparam int DUP_COUNT_W = $clog2(DUP_FIFO_DEPTH + 1);
   localparam int PEND_COUNT_W = $clog2(PEND_DEPTH + 1);
   localparam int RSV_COUNT_W = $clog2(MAX_RSV + 1);
-  localparam int CUT_TIMER_W = $clog2(CUT_TIMEOUT_CYCLES + 1);
+  // After a good end report the slot waits for an underrun of the copy to come
+  // through the transmit crossing, about four transmit clocks and a few core
+  // cycles, with margin. A copy met by a transmit reset is let go after the
+  // same time with its port idle, which also covers the report of a copy read
+  // just before the reset.
+  localparam int SETTLE_1000 = 64;
+  localparam int SETTLE_100 = 256;
+  localparam int SETTLE_10 = 2048;
+  localparam int CUT_TIMER_W = $clog2(SETTLE_10 + 1);
   localparam int KEY_W = MAC_W + SEQ_W;
   // Cut-through copies whose frame end has not reached the reservation result yet:
   // four frame contexts, the end event waiting in the port and the one in issue.
@@ -68,23 +78,15 @@ module bnt_fwd_commit
   } res_entry_t;
 
   typedef struct packed {
-    logic                lre;        // frame's first duplicate test
-    port_e               in_port;
-    logic [NUM_RING-1:0] fwd_asked;  // fwd_b, fwd_a
-  } lre_tag_t;
-
-  typedef struct packed {
     dup_req_t              req;
     logic                  gated;
     logic [EVENT_ID_W-1:0] event_id;
-    lre_tag_t              lre;
   } dup_entry_t;
 
   typedef struct packed {
     logic [DUP_TAG_W-1:0]  tag;
     logic                  gated;
     logic [EVENT_ID_W-1:0] event_id;
-    lre_tag_t              lre;
   } pend_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -167,6 +169,8 @@ module bnt_fwd_commit
   port_e                       d_in_port_r;
   logic                        d_lre_first_r;
   logic                        d_lre_after_cut_r;
+  logic                        d_lre_good_r;
+  logic                        d_count;  // end request counts a copy of the frame
   logic                        d_hold;
   dup_bits_t                   acc_mask_r;
   dup_bits_t                   slot_mask;
@@ -205,6 +209,7 @@ module bnt_fwd_commit
       d_in_port_r       <= issue_r.in_port;
       d_lre_first_r     <= issue_r.lre_first;
       d_lre_after_cut_r <= issue_r.lre_after_cut;
+      d_lre_good_r      <= issue_r.lre_good;
     end
   end
 
@@ -219,7 +224,7 @@ module bnt_fwd_commit
 
   assign gated_mask = acc_mask_r | slot_mask;
   assign final_mask = gated_mask | (d_fixed_r ? d_fixed_mask_r : '0);
-  assign dup_push_event = d_valid_r && d_last_r && (final_mask != '0);
+  assign dup_push_event = d_valid_r && d_last_r && ((final_mask != '0) || d_count);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -251,18 +256,19 @@ module bnt_fwd_commit
   end
 
   // ---------------------------------------------------------------------------
-  // FIRST DUPLICATE TEST OF A FRAME
+  // COPY COUNT OF A FRAME
   // ---------------------------------------------------------------------------
-  // A frame with a cut-through copy is first tested by that copy, unless its
-  // reservation failed. The answer waits here per ingress port, in frame order,
-  // until the frame's end event reaches the same stage.
+  // A good frame that made a test counts one copy in its entry, with the request
+  // of its end. Whether its cut-through copy was tested at the header decision
+  // (its reservation may have failed) waits here per ingress port, in frame
+  // order, until the frame's end event reaches the same stage. A frame tested
+  // only there sends a counted request with an empty mask.
   logic     [NUM_RING-1:0]                     cut_tested;
   logic     [NUM_RING-1:0]                     cut_test_push;
   logic     [NUM_RING-1:0]                     cut_test_pop;
   logic                                        d_ring_in;
   logic                                        d_ring_index;
   logic                                        d_cut_tested;
-  lre_tag_t                                    d_lre;
 
   assign d_ring_in = (d_in_port_r == PORT_A) || (d_in_port_r == PORT_B);
   assign d_ring_index = (d_in_port_r == PORT_B);
@@ -298,13 +304,10 @@ module bnt_fwd_commit
     );
   end
 
-  always_comb begin
-    d_lre = '0;
-    d_lre.lre       = (gated_mask != '0)
-        && (d_lre_first_r || (d_lre_after_cut_r && d_ring_in && !d_cut_tested));
-    d_lre.in_port = d_in_port_r;
-    d_lre.fwd_asked = {gated_mask.fwd_b, gated_mask.fwd_a};
-  end
+  assign d_count = d_valid_r && d_last_r
+      && ((d_lre_first_r && (gated_mask != '0))
+          || (d_lre_after_cut_r && d_ring_in && d_lre_good_r
+              && (d_cut_tested || (gated_mask != '0))));
 
   // ---------------------------------------------------------------------------
   // DUPLICATE REQUESTS
@@ -323,14 +326,22 @@ module bnt_fwd_commit
   logic                                  clear_index;
 
   // CUT-THROUGH CLEARS
+  // A bad end report clears the bit of its copy. So does a copy that left bad
+  // without one (an underrun, or a drop by a transmit reset), from its slot.
+  logic [NUM_RING-1:0] cut_kill_r;  // slot's copy left bad, its clear not queued yet
+  logic [NUM_RING-1:0] kill_take;
+  logic [NUM_RING-1:0][KEY_W-1:0] cut_key_r;
+
   assign clear_index = !clear_valid_r[0];
   assign clear_take  = (|clear_valid_r) && !dup_push_event && !dup_full;
 
   for (genvar p = 0; p < NUM_RING; p++) begin : g_clear
+    assign kill_take[p] = cut_kill_r[p] && !clear_valid_r[p] && !(i_cut_end[p] && i_cut_end_bad[p]);
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         clear_valid_r[p] <= 1'b0;
-      end else if (i_cut_end[p] && i_cut_end_bad[p]) begin
+      end else if ((i_cut_end[p] && i_cut_end_bad[p]) || kill_take[p]) begin
         clear_valid_r[p] <= 1'b1;
       end else if (clear_take && (clear_index == 1'(p))) begin
         clear_valid_r[p] <= 1'b0;
@@ -341,6 +352,8 @@ module bnt_fwd_commit
       if (i_cut_end[p] && i_cut_end_bad[p]) begin
         clear_sa_r[p]  <= i_cut_end_sa[p];
         clear_seq_r[p] <= i_cut_end_seq[p];
+      end else if (kill_take[p]) begin
+        {clear_sa_r[p], clear_seq_r[p]} <= cut_key_r[p];
       end
     end
   end
@@ -353,9 +366,10 @@ module bnt_fwd_commit
       dup_push_entry.req.seq  = d_seq_r;
       dup_push_entry.req.mask = final_mask;
       dup_push_entry.req.op   = DUP_OP_SET;
+      dup_push_entry.req.count   = d_count;
+      dup_push_entry.req.in_port = d_in_port_r;
       dup_push_entry.gated    = (gated_mask != '0);
       dup_push_entry.event_id = event_id_r;
-      dup_push_entry.lre      = d_lre;
     end else begin
       dup_push_entry.req.mac  = clear_sa_r[clear_index];
       dup_push_entry.req.seq  = clear_seq_r[clear_index];
@@ -409,7 +423,6 @@ module bnt_fwd_commit
     pend_push_entry.tag      = dup_head.req.tag;
     pend_push_entry.gated    = dup_head.gated;
     pend_push_entry.event_id = dup_head.event_id;
-    pend_push_entry.lre      = dup_head.lre;
   end
 
   bnt_fifo #(
@@ -427,33 +440,6 @@ module bnt_fwd_commit
       .o_empty(pend_empty),
       .o_count(pend_count)
   );
-
-  // LRE EVENTS
-  lre_ev_t rsp_lre;
-  logic    rsp_multi;
-  logic    rsp_counted;
-
-  assign rsp_counted = i_dup_rsp_valid && pend_head.lre.lre;
-
-  assign rsp_multi = (i_dup_rsp.old_bits.fwd_a && pend_head.lre.fwd_asked[0])
-      || (i_dup_rsp.old_bits.fwd_b && pend_head.lre.fwd_asked[1]);
-
-  always_comb begin
-    rsp_lre             = '0;
-    rsp_lre.unique_copy = !i_dup_rsp.hit;
-    rsp_lre.duplicate   = i_dup_rsp.hit && !rsp_multi;
-    rsp_lre.multi       = i_dup_rsp.hit && rsp_multi;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_lre_ev <= '0;
-    end else begin
-      for (int p = 0; p < NUM_EGRESS; p++) begin
-        o_lre_ev[p] <= (rsp_counted && (pend_head.lre.in_port == port_e'(p))) ? rsp_lre : '0;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // RESULT QUEUE
@@ -512,8 +498,13 @@ module bnt_fwd_commit
   // decides. The frame's release waits in the slot meanwhile.
   logic        [NUM_RING-1:0]                  cut_claim_r;  // cut-through copy in the result queue
   logic        [NUM_RING-1:0]                  cut_live_r;  // committed, end not seen yet
-  logic        [NUM_RING-1:0][      KEY_W-1:0] cut_key_r;
+  logic        [NUM_RING-1:0]                  cut_settle_r;  // good end seen, an underrun may follow
+  logic        [NUM_RING-1:0]                  cut_underrun_r;  // underrun seen while live
+  logic        [NUM_RING-1:0]                  cut_dropped_r;  // met by a transmit reset
   logic        [NUM_RING-1:0][CUT_TIMER_W-1:0] cut_timer_r;
+  logic        [NUM_RING-1:0][CUT_TIMER_W-1:0] cut_limit;
+  logic        [NUM_RING-1:0]                  cut_end_match;
+  logic        [NUM_RING-1:0]                  cut_let_go;
   logic        [NUM_RING-1:0]                  cut_busy;
   logic        [NUM_RING-1:0]                  cut_claim;
   logic        [NUM_RING-1:0]                  cut_pop;
@@ -547,12 +538,16 @@ module bnt_fwd_commit
   assign end_pop = res_pop && !res_head.is_copy;
 
   for (genvar p = 0; p < NUM_RING; p++) begin : g_hold_match
-    assign cut_busy[p] = cut_claim_r[p] || cut_live_r[p];
+    assign cut_busy[p] = cut_claim_r[p] || cut_live_r[p] || cut_settle_r[p] || cut_kill_r[p];
     assign cut_claim[p] = d_forward && d_req_r.desc.cut && (d_ring == 1'(p));
     assign cut_pop[p] = res_pop && res_head.is_copy && res_head.cut
         && (res_head.dup_bit != BIT_DELIV) && (head_ring == 1'(p));
-    assign cut_done[p] = (i_cut_end[p] && ({i_cut_end_sa[p], i_cut_end_seq[p]} == cut_key_r[p]))
-        || (cut_timer_r[p] == CUT_TIMER_W'(CUT_TIMEOUT_CYCLES));
+    assign cut_end_match[p] = i_cut_end[p] && ({i_cut_end_sa[p], i_cut_end_seq[p]} == cut_key_r[p]);
+    assign cut_done[p] = cut_live_r[p] && cut_end_match[p];
+    assign cut_limit[p] = (i_speed[p] == SPEED_1000) ? CUT_TIMER_W'(SETTLE_1000)
+        : (i_speed[p] == SPEED_100) ? CUT_TIMER_W'(SETTLE_100) : CUT_TIMER_W'(SETTLE_10);
+    assign cut_let_go[p] = cut_live_r[p] && cut_dropped_r[p] && !cut_end_match[p]
+        && (cut_timer_r[p] >= cut_limit[p]);
 
     // A bad end whose clear is not queued yet still owns the bit.
     assign hold_match[p] = (cut_busy[p] && (cut_key_r[p] == d_key))
@@ -589,11 +584,20 @@ module bnt_fwd_commit
   assign release_taken = (hold_take != '0);
 
   // CUT-THROUGH COPY IN PROGRESS
+  // A good end report holds the slot a little longer, because an underrun of
+  // the copy crosses from the transmit clock after it. An underrun turns the
+  // copy bad. A copy met by a transmit reset may be dropped unread and then
+  // never reports, so once its port has stayed idle for the settle time it is
+  // taken as dropped.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cut_claim_r <= '0;
-      cut_live_r  <= '0;
-      cut_timer_r <= '0;
+      cut_claim_r    <= '0;
+      cut_live_r     <= '0;
+      cut_settle_r   <= '0;
+      cut_underrun_r <= '0;
+      cut_dropped_r  <= '0;
+      cut_kill_r     <= '0;
+      cut_timer_r    <= '0;
     end else begin
       for (int p = 0; p < NUM_RING; p++) begin
         if (cut_claim[p]) begin
@@ -602,18 +606,53 @@ module bnt_fwd_commit
           cut_claim_r[p] <= 1'b0;
         end
 
+        if (kill_take[p]) begin
+          cut_kill_r[p] <= 1'b0;
+        end
+
         // A flush forgets the bit, so the copy no longer owns it.
         if (i_dup_flush) begin
-          cut_live_r[p]  <= 1'b0;
-          cut_timer_r[p] <= '0;
+          cut_live_r[p]     <= 1'b0;
+          cut_settle_r[p]   <= 1'b0;
+          cut_underrun_r[p] <= 1'b0;
+          cut_dropped_r[p]  <= 1'b0;
+          cut_kill_r[p]     <= 1'b0;
+          cut_timer_r[p]    <= '0;
         end else if (cut_pop[p] && o_enq_commit) begin
-          cut_live_r[p]  <= 1'b1;
-          cut_timer_r[p] <= '0;
+          cut_live_r[p]     <= 1'b1;
+          cut_underrun_r[p] <= 1'b0;
+          cut_dropped_r[p]  <= i_tx_flush[p];
+          cut_timer_r[p]    <= '0;
         end else if (cut_done[p]) begin
           cut_live_r[p]  <= 1'b0;
           cut_timer_r[p] <= '0;
+          if (!i_cut_end_bad[p]) begin
+            cut_settle_r[p] <= !(cut_underrun_r[p] || i_underrun[p]);
+            cut_kill_r[p]   <= cut_underrun_r[p] || i_underrun[p];
+          end
+        end else if (cut_let_go[p]) begin
+          cut_live_r[p]  <= 1'b0;
+          cut_kill_r[p]  <= 1'b1;
+          cut_timer_r[p] <= '0;
         end else if (cut_live_r[p]) begin
-          cut_timer_r[p] <= cut_timer_r[p] + 1'b1;
+          if (i_underrun[p]) begin
+            cut_underrun_r[p] <= 1'b1;
+          end
+          if (i_tx_flush[p]) begin
+            cut_dropped_r[p] <= 1'b1;
+          end
+          cut_timer_r[p] <= (cut_dropped_r[p] && i_egress_idle[p]) ? cut_timer_r[p] + 1'b1 : '0;
+        end else if (cut_settle_r[p]) begin
+          if (i_underrun[p]) begin
+            cut_settle_r[p] <= 1'b0;
+            cut_kill_r[p]   <= 1'b1;
+            cut_timer_r[p]  <= '0;
+          end else if (cut_timer_r[p] >= cut_limit[p]) begin
+            cut_settle_r[p] <= 1'b0;
+            cut_timer_r[p]  <= '0;
+          end else begin
+            cut_timer_r[p] <= cut_timer_r[p] + 1'b1;
+          end
         end
       end
     end
@@ -805,32 +844,15 @@ module bnt_fwd_commit
       i_event_valid |-> (i_event.frame_end || i_event.copy[0].valid || i_event.copy[1].valid));
 
 
-  // LRE EVENTS
-  // Every frame that makes a duplicate test gives exactly one LRE event before its
-  // buffer handle is released. Frames are told apart by their handle.
-  logic    [NUM_EGRESS-1:0] lre_port_any;
-  logic                     lre_any;
-  handle_t                  tag_handle_r   [1 << DUP_TAG_W];
-  handle_t                  lre_handle_r;
-  logic                     lre_tested_r   [     NUM_CELLS];
-  logic                     lre_counted_r  [     NUM_CELLS];
-  handle_t                  d_frame_handle;
+  // COPY COUNTS
+  // A frame counts at most one copy, and only after a test of its own.
+  logic    lre_tested_r [NUM_CELLS];
+  logic    lre_counted_r[NUM_CELLS];
+  handle_t d_frame_handle;
+  logic    d_counted_push;
 
-  for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_lre_any
-    assign lre_port_any[p] = (o_lre_ev[p] != '0);
-  end
-
-  assign lre_any = (lre_port_any != '0);
   assign d_frame_handle = d_copy_r ? d_req_r.desc.handle : d_handle_r;
-
-  always_ff @(posedge i_clk) begin
-    if (dup_push) begin
-      tag_handle_r[tag_r] <= d_frame_handle;
-    end
-    if (i_dup_rsp_valid) begin
-      lre_handle_r <= tag_handle_r[pend_head.tag];
-    end
-  end
+  assign d_counted_push = dup_push_event && d_count;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -842,8 +864,8 @@ module bnt_fwd_commit
       if (dup_push_event && (gated_mask != '0)) begin
         lre_tested_r[d_frame_handle] <= 1'b1;
       end
-      if (lre_any) begin
-        lre_counted_r[lre_handle_r] <= 1'b1;
+      if (d_counted_push) begin
+        lre_counted_r[d_frame_handle] <= 1'b1;
       end
       if (o_release_valid) begin
         lre_tested_r[o_release_handle]  <= 1'b0;
@@ -852,25 +874,42 @@ module bnt_fwd_commit
     end
   end
 
-  a_lre_one_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lre_port_any));
-  for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_lre_assert
-    a_lre_one_kind :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_lre_ev[p]));
-    a_lre_no_errors :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_lre_ev[p].errors);
+  a_count_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      d_counted_push |-> !lre_counted_r[d_frame_handle]);
+  a_count_after_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      d_counted_push |-> (lre_tested_r[d_frame_handle] || (gated_mask != '0)));
+  a_count_not_local :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      d_counted_push |-> (d_in_port_r != PORT_LOCAL));
+
+  // CUT-THROUGH ENDS
+  // Every end report belongs to a committed copy, so a copy let go after a
+  // transmit reset never reports later. Every underrun of a ring port hits a
+  // cut-through copy still in its slot, so the settle time covers the crossing.
+  logic [NUM_RING-1:0][1:0] cut_owed_r;  // committed cut-through copies not yet reported
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_RING; p++) begin
+      if (!i_rst_n) begin
+        cut_owed_r[p] <= '0;
+      end else begin
+        cut_owed_r[p] <= cut_owed_r[p] + 2'(cut_pop[p] && o_enq_commit) - 2'(i_cut_end[p])
+            - 2'(cut_let_go[p] && !i_dup_flush);
+      end
+    end
   end
-  a_lre_once_per_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lre_any |-> !lre_counted_r[lre_handle_r]);
-  a_lre_every_tested_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_release_valid |-> (lre_tested_r[o_release_handle]
-                           == (lre_counted_r[o_release_handle]
-                               || (lre_any && (lre_handle_r == o_release_handle)))));
-  a_lre_not_local :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (dup_push_event && d_lre.lre) |-> (d_in_port_r != PORT_LOCAL));
+
+  for (genvar p = 0; p < NUM_RING; p++) begin : g_cut_end_assert
+    a_cut_end_owed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut_end[p] |-> (cut_owed_r[p] != '0));
+    a_underrun_on_cut :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_underrun[p] |-> (cut_live_r[p] || cut_settle_r[p] || (cut_owed_r[p] != '0)));
+    a_cut_owed_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_owed_r[p] != 2'd3);
+  end
 `endif
 
 endmodule

@@ -49,8 +49,9 @@ package bnt_fwd_pkg;
     logic [MAC_W-1:0] sa;
     logic [SEQ_W-1:0] seq;
     port_e in_port;
-    logic lre_first;  // a duplicate test made here is the frame's first
-    logic lre_after_cut;  // first only if the frame's cut-through copy made none
+    logic lre_first;  // frame end without a cut-through copy: its test counts a copy
+    logic lre_after_cut;  // the frame's cut-through copy may have made one
+    logic lre_good;  // frame ended good, so a test it made counts a copy
   } event_t;
 
   // Header fields the decision uses.

@@ -319,7 +319,6 @@ module bnt_fwd_port
     cut_event.sa                         = hdr_r.sa;
     cut_event.seq                        = hdr_r.hsr_seq;
     cut_event.in_port                    = PORT;
-    cut_event.lre_first                  = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -435,6 +434,7 @@ module bnt_fwd_port
     eof_event.in_port       = PORT;
     eof_event.lre_first     = !LOCAL && !eof_ctx.cut;
     eof_event.lre_after_cut = !LOCAL && eof_ctx.cut;
+    eof_event.lre_good      = live;
 
     for (int c = 0; c < NUM_COPIES; c++) begin
       eof_event.copy[c].req.prio           = eof_ctx.prio;
@@ -656,6 +656,13 @@ module bnt_fwd_port
   a_note_not_own :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_nt_note_valid |-> (o_nt_note.sa != note_own_mac_r));
+
+  // The node table keeps the fields of one ended frame per ring port, so a
+  // frame's note must be out by the time the next frame of its port ends.
+  if (RING) begin : g_note_order
+    a_note_before_next_end :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eof_valid |-> end_empty);
+  end
 `endif
 
 endmodule

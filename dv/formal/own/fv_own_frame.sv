@@ -25,6 +25,8 @@ module fv_own_frame
     input logic [NUM_EGRESS-1:0] i_cut_end_bad,
     input logic [NUM_EGRESS-1:0][MAC_W-1:0] i_cut_end_sa,
     input logic [NUM_EGRESS-1:0][SEQ_W-1:0] i_cut_end_seq,
+    input logic [NUM_RING-1:0] i_tx_flush,
+    input logic [NUM_RING-1:0] i_underrun,
     input logic [NUM_INGRESS-1:0] i_ctx_avail,
     input ptp_ctx_t [NUM_INGRESS-1:0] i_ctx_next,
     input logic [PROXY_INDEX_W-1:0] i_proxy_index,
@@ -113,6 +115,8 @@ module fv_own_frame
       .i_cut_end_bad   (i_cut_end_bad),
       .i_cut_end_sa    (i_cut_end_sa),
       .i_cut_end_seq   (i_cut_end_seq),
+      .i_tx_flush      (i_tx_flush),
+      .i_underrun      (i_underrun),
       .i_ctx_avail     (i_ctx_avail),
       .i_ctx_next      (i_ctx_next),
       .o_ctx_bind_valid(ctx_bind_valid),
@@ -134,8 +138,7 @@ module fv_own_frame
       .i_proxy_index   (i_proxy_index),
       .o_proxy_valid   (proxy_read_valid),
       .o_proxy_mac     (proxy_read_mac),
-      .o_proxy_count   (proxy_count),
-      .o_lre_ev        (lre_ev)
+      .o_proxy_count   (proxy_count)
   );
 
   // ---------------------------------------------------------------------------
