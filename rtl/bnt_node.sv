@@ -289,7 +289,8 @@ module bnt_node
   logic                       proxy_valid;
   logic     [      MAC_W-1:0] proxy_mac;
   logic [PROXY_COUNT_W-1:0]   proxy_count;
-  lre_ev_t  [ NUM_EGRESS-1:0] lre_ev;
+  bnt_dup_pkg::lre_class_t [NUM_EGRESS-1:0] dup_lre;
+  logic     [   NUM_RING-1:0] underrun;
   nt_learn_t [  NUM_RING-1:0] nt_learn;
   logic     [   NUM_RING-1:0] nt_learn_valid;
   logic                       node_tick;
@@ -383,7 +384,8 @@ module bnt_node
     .i_forget_ticks(cfg.forget_ticks),
     .i_tick_cycles (cfg.tick_cycles),
     .i_flush       (dup_flush),
-    .o_flush_busy  (dup_flush_busy)
+    .o_flush_busy  (dup_flush_busy),
+    .o_lre         (dup_lre)
   );
 
   bnt_fwd #(
@@ -420,6 +422,8 @@ module bnt_node
     .i_cut_end_bad   (cut_end_bad),
     .i_cut_end_sa    (cut_end_sa),
     .i_cut_end_seq   (cut_end_seq),
+    .i_tx_flush      (egress_flush[NUM_RING-1:0]),
+    .i_underrun      (underrun),
     .i_ctx_avail     (ctx_avail),
     .i_ctx_next      (ctx_next),
     .o_ctx_bind_valid(ctx_bind_valid),
@@ -441,8 +445,7 @@ module bnt_node
     .i_proxy_index   (proxy_index),
     .o_proxy_valid   (proxy_valid),
     .o_proxy_mac     (proxy_mac),
-    .o_proxy_count   (proxy_count),
-    .o_lre_ev        (lre_ev)
+    .o_proxy_count   (proxy_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -643,7 +646,6 @@ module bnt_node
   logic           [NUM_EGRESS-1:0] mac_active;
   logic      [NUM_EGRESS-1:0] tx_frame;
   logic      [NUM_EGRESS-1:0] tx_bad;
-  logic      [  NUM_RING-1:0] underrun;
   logic      [  NUM_RING-1:0] mac_bad;  // TX_BAD of the ring ports
 
   for (genvar port = 0; port < NUM_EGRESS; port++) begin : g_tx_path
@@ -779,9 +781,11 @@ module bnt_node
     stat_ev.pdelay                   = pdelay_ev;
     stat_ev.bmca                     = bmca_ev;
     stat_ev.servo                    = servo_ev;
-    stat_ev.lre                      = lre_ev;
     for (int port = 0; port < NUM_EGRESS; port++) begin
-      stat_ev.lre[port].errors = rx_error[port];
+      stat_ev.lre[port].unique_copy = dup_lre[port].unique_entry;
+      stat_ev.lre[port].duplicate   = dup_lre[port].duplicate;
+      stat_ev.lre[port].multi       = dup_lre[port].multi;
+      stat_ev.lre[port].errors      = rx_error[port];
     end
     stat_ev.node.sup_sent     = sup_sent;
     stat_ev.node.sup_rx       = sup_rx;
