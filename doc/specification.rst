@@ -490,22 +490,47 @@ protocol model of the HSR and PRP rules found this loss (Duplicate-discard
 models, section HSR and PRP rules).
 
 Each ring egress keeps the key of its cut-through copy in one slot, from the
-header decision until the transmit path reports the end of the copy. The
-report comes when the last word leaves the transmit path, which can be up to
-one word time (about 3, 31 or 307 core cycles at 1 Gb/s, 100 Mb/s or 10 Mb/s)
-after the egress queue has emptied, when the transmit FIFO is full behind an
-earlier frame. A header decision takes three cycles to reach the slot, so a
-port that counted as idle in that window could see its slot overwritten and
-release a waiting copy too early. A port whose slot is taken is therefore
-never idle for cut-through. A copy that was dropped by a transmit reset
-before it was read never reports its end, and its slot is freed after
-1,048,575 core cycles (about 2.7 ms). Until then copies to that port are
-store-and-forward.
+header decision until the transmit path reports the end of the copy and a
+settle time has passed. The report comes when the last word leaves the
+transmit path, which can be up to one word time (about 3, 31 or 307 core
+cycles at 1 Gb/s, 100 Mb/s or 10 Mb/s) after the egress queue has emptied,
+when the transmit FIFO is full behind an earlier frame. A header decision
+takes three cycles to reach the slot, so a port that counted as idle in that
+window could see its slot overwritten and release a waiting copy too early.
+A port whose slot is taken is therefore never idle for cut-through.
 
-Known limit: an underrun of a cut-through copy whose frame later ends good
-does not clear the forwarded bit of that copy. With equal ingress and egress
-speeds an underrun only occurs behind a stalled writer, and the stall
-timeout then ends the copy bad, which clears the bit.
+The settle time depends on the egress speed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Egress speed
+     - Settle time (core cycles)
+   * - 1000 Mb/s
+     - 64
+   * - 100 Mb/s
+     - 256
+   * - 10 Mb/s
+     - 2,048
+
+A transmit underrun (see `Transmit underrun`_) of a cut-through copy is
+reported from the transmit clock and can reach the core after the end
+report of the copy, by up to about four transmit clock periods. The settle
+time covers it. A copy that underran counts as ended bad even when its frame
+ends good: its forwarded bit is cleared, and a copy waiting under the hold
+rule tests again. Every underrun on a ring port must hit the cut-through
+copy in its slot, which an assertion checks in every run.
+
+A transmit reset flushes the egress queue of its port, so a cut-through copy
+that was not read yet is dropped and never reports its end. A copy whose
+port was in transmit reset at any time since its commit is therefore taken
+as dropped once the egress queue of the port has stayed idle for the settle
+time without an end report. Its forwarded bit is then cleared and its slot
+freed, so the port can cut through again at once, and a copy waiting under
+the hold rule tests again. A copy that was being read when the reset came is
+ended bad by the queue and reports that end. An assertion checks in every
+run that no end report comes for a copy taken as dropped.
 
 A 100 Mb/s or 10 Mb/s ingress into a 1 Gb/s egress is never cut through,
 because the speeds differ.
@@ -790,9 +815,11 @@ Transmit underrun
 A transmit MAC whose FIFO empties in mid-frame ends the frame at once with
 the FCS inverted and ``tx_er`` high during the last FCS byte, and drops the
 rest of the copy as it arrives. The copy counts TX_UNDERRUN, not TX_BAD, and
-raises IRQ_STATUS.UNDERRUN. A cut-through copy clears its forwarded bit only
-when its frame ends bad, so an underrun alone leaves the bit set (the known
-limit in `Cut-through and store-and-forward`_).
+raises IRQ_STATUS.UNDERRUN. Only a cut-through copy can underrun, behind a
+writer that makes no progress for longer than the transmit FIFO holds but
+shorter than the stall time. Its frame can then still end good, and the copy
+clears its forwarded bit as any copy that left bad (see `Cut-through and
+store-and-forward`_).
 
 Timestamping
 ============
