@@ -62,6 +62,8 @@ package tb_tests_pkg;
   `include "test_servo_gm_interlink.svh"
   `include "test_bmca_redbox.svh"
   `include "test_node_table.svh"
+  `include "test_ptp_sup_load.svh"
+  `include "test_time_reaim.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -287,6 +289,14 @@ package tb_tests_pkg;
       end
       "bmca_redbox": begin
         test_bmca_redbox test = new();
+        return test;
+      end
+      "ptp_sup_load": begin
+        test_ptp_sup_load test = new();
+        return test;
+      end
+      "time_reaim": begin
+        test_time_reaim test = new();
         return test;
       end
       default: return null;
