@@ -194,6 +194,72 @@ module tb_clock_lan #(
   localparam int FAILOVER_NOISE_PS = 2_000;
   localparam longint FAILOVER_PPS_PS = 64'd9_000_000_000;
 
+  // Holdover runs the time of day at the addend kept at its entry, so against the stopped
+  // grandmaster the time error moves by phi = F x 2^-32 - P (1 + ppb) ns per core cycle. The
+  // error must follow that line, and stay within |x1| + t |phi| + t x 2^-32 of the Servo section,
+  // counted from the last update, taken one Sync interval before the stop.
+  localparam real HOLD_LINE_NS = 1.0;
+  localparam int ADDR_ADDEND_FRAC_NOW = 'h184;
+  localparam int ADDR_ADDEND_INT_NOW = 'h188;
+  longint hold_first_ps[NODES];
+  longint hold_last_ps[NODES];
+  bit [35:0] hold_addend[NODES];
+  bit hold_moved[NODES];
+
+  task automatic check_holdover(int n, longint stop_ps, longint ppb);
+    real period_ns = CORE_PERIOD_PS / 1000.0;
+    real phi;
+    real start_error = 0.0;
+    real update_error = 0.0;
+    real measure_ns = FAILOVER_NOISE_PS / 1000.0 + period_ns / 2.0;
+    real line_worst = 0.0;
+    real bound_margin = 1.0e9;
+    real worst = 0.0;
+    longint start_at = -1;
+    longint update_ps = stop_ps - longint'(SYNC_NS) * 1000;
+    int checked = 0;
+    if (hold_first_ps[n] < 0) begin
+      scoreboard.error($sformatf("node %0d: HOLDOVER never read high after the stop", n));
+      return;
+    end
+    phi = real'(hold_addend[n]) / 4294967296.0 - period_ns * (1.0 + real'(ppb) * 1.0e-9);
+    foreach (error[n].at_ps[k]) begin
+      if (error[n].at_ps[k] <= update_ps) update_error = error[n].error_ns[k];
+      if (error[n].at_ps[k] >= hold_first_ps[n] && start_at < 0) begin
+        start_at = error[n].at_ps[k];
+        start_error = error[n].error_ns[k];
+      end
+    end
+    foreach (error[n].at_ps[k]) begin
+      longint at = error[n].at_ps[k];
+      real e = error[n].error_ns[k];
+      real t_cycles = real'(at - update_ps) / CORE_PERIOD_PS;
+      real bound = (update_error < 0 ? -update_error : update_error) + measure_ns +
+          t_cycles * ((phi < 0 ? -phi : phi) + 1.0 / 4294967296.0);
+      if (at < stop_ps || at > hold_last_ps[n]) continue;
+      if ((e < 0 ? -e : e) > worst) worst = e < 0 ? -e : e;
+      if (bound - (e < 0 ? -e : e) < bound_margin) bound_margin = bound - (e < 0 ? -e : e);
+      if ((e < 0 ? -e : e) > bound)
+        scoreboard.error($sformatf("node %0d: time error %.3f ns %.3f ms after the stop, holdover bound %.3f ns",
+                                   n, e, real'(at - stop_ps) / 1.0e9, bound));
+      if (at >= start_at) begin
+        real line = start_error + real'(at - start_at) / CORE_PERIOD_PS * phi;
+        real off = e - line;
+        if (off < 0) off = -off;
+        if (off > line_worst) line_worst = off;
+        checked++;
+      end
+    end
+    $display("CLOCK lan holdover node %0d: %.3f ms held at addend %h, phi %.4f ns/ms, max error %.3f ns, off the addend's line by at most %.3f ns over %0d samples, least margin to the bound %.3f ns",
+             n, real'(hold_last_ps[n] - hold_first_ps[n]) / 1.0e9, hold_addend[n],
+             phi / period_ns * 1.0e6, worst, line_worst, checked, bound_margin);
+    if (checked < 100)
+      scoreboard.error($sformatf("node %0d: only %0d holdover samples checked", n, checked));
+    if (line_worst > HOLD_LINE_NS)
+      scoreboard.error($sformatf("node %0d: holdover time error leaves the line of its addend by %.3f ns, limit %.1f ns",
+                                 n, line_worst, HOLD_LINE_NS));
+  endtask
+
   task automatic run_failover();
     tb_gm gm[LANS];
     longint last_lock_ps;
@@ -244,11 +310,32 @@ module tb_clock_lan #(
     limit_ps = stop_ps + FAILOVER_TIMEOUT * ANNOUNCE_INTERVAL_PS + 2 * TICK_PS + 1_000_000;
     foreach (change_ps[n]) change_ps[n] = -1;
     left = NODES;
+    foreach (hold_first_ps[n]) begin
+      hold_first_ps[n] = -1;
+      hold_last_ps[n] = -1;
+      hold_moved[n] = 0;
+    end
     while ($time < limit_ps && left != 0) begin
       for (int n = 0; n < NODES; n++) begin
         if (change_ps[n] >= 0) continue;
         tb_slots::axil[n].read(ADDR_GM_ID_LO, value);
         clock_status(tb_slots::axil[n], status);
+        if (status[18]) begin
+          bit [35:0] now_addend;
+          tb_slots::axil[n].read(ADDR_ADDEND_FRAC_NOW, value);
+          now_addend[31:0] = value;
+          tb_slots::axil[n].read(ADDR_ADDEND_INT_NOW, value);
+          now_addend[35:32] = value[3:0];
+          if (hold_first_ps[n] < 0) begin
+            hold_first_ps[n] = $time;
+            hold_addend[n] = now_addend;
+          end else if (now_addend != hold_addend[n] && !hold_moved[n]) begin
+            hold_moved[n] = 1;
+            scoreboard.error($sformatf("node %0d: addend %h in holdover, %h at its entry", n,
+                                       now_addend, hold_addend[n]));
+          end
+          hold_last_ps[n] = $time;
+        end
         if (value == gm[1].dataset.identity[31:0] && port_state(status, PORT_B) == STATE_SLAVE) begin
           change_ps[n] = $time;
           error[n].clock = gm[1].clock;
@@ -268,9 +355,11 @@ module tb_clock_lan #(
                real'(FAILOVER_TIMEOUT * ANNOUNCE_INTERVAL_PS) / 1.0e9);
     end
 
+    for (int n = 0; n < NODES; n++) check_holdover(n, stop_ps, gm[0].clock.ppb);
+
     // FOLLOWING LAN B
     // LOCK is cleared in holdover, so the bound applies again from 32 Syncs after the new LOCK.
-    // The error in between is the holdover drift, printed but not held to the bound.
+    // The holdover itself was checked against its own bound above.
     lock($time, 1000, relock_ps);
     to_ps = start_ps + FAILOVER_PPS_PS + 64'd50_000_000;
     if ($time + 64'd300_000_000 > to_ps) to_ps = $time + 64'd300_000_000;
