@@ -12,11 +12,11 @@ SYNTH_CLOCKS  ?= core_clk a_rx_clk b_rx_clk a_tx_clk b_tx_clk
 SYNTH_THREADS ?= $(JOBS)
 SYNTH_EFFORT  ?= high
 
-# Units laid out one by one, each from its own file list rtl/UNIT.f. The whole node
-# is far past the size that the flow takes in one run.
-PNR_UNITS  ?= bnt_dup bnt_bqm
+# PNR_UNITS (top Makefile) holds TOP:FILE_LIST pairs.
 PNR_DIR    := $(BUILD)/pnr
 PNR_CONFIG := $(CURDIR)/syn/config.mk
+PNR_CORES  ?= $(JOBS)
+pnr-list = $(patsubst $(1):%,%,$(filter $(1):%,$(PNR_UNITS) $(PNR_NODE)))
 
 # ---------------------------------------------------------------------------
 # LIBRARIES
@@ -47,13 +47,13 @@ space := $(subst ,, )
 # ---------------------------------------------------------------------------
 # SYNTHESIS
 # ---------------------------------------------------------------------------
-# $(call run-synth,top,file lists,folder,clocks[,stages folder])
+# $(call run-synth,top,file lists,folder,clocks[,stages folder[,parameters]])
 define run-synth
 	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "FLOW_HOME does not hold the asap7 platform"; exit 1; }
 	@rm -rf $(3) $(5); mkdir -p $(3)
 	@echo "synthesis of $(1) into $(3)"
 	@start=$$(date +%s); \
-	SYNTH_TOP='$(1)' SYNTH_FILE_LISTS='$(2)' SYNTH_OUT='$(3)' SYNTH_CLOCKS='$(4)' SYNTH_STAGES='$(5)' \
+	SYNTH_TOP='$(1)' SYNTH_FILE_LISTS='$(2)' SYNTH_OUT='$(3)' SYNTH_CLOCKS='$(4)' SYNTH_STAGES='$(5)' SYNTH_PARAMS='$(6)' \
 	SYNTH_SDC='$(SYNTH_SDC)' SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_EFFORT='$(SYNTH_EFFORT)' \
 	SYNTH_CELL_LIBS='$(SYNTH_CELL_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
 	SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
@@ -115,12 +115,13 @@ synth:
 # Each unit is synthesized alone, and its netlist and the SDC are put where the flow
 # expects its own, so that make passes over the flow's synthesis (-o). Slack before
 # layout is not checked here, since the flow buffers the wide macro address nets.
-# The run fails on a flow error, a router DRC violation, or negative setup or hold
-# slack, which the flow reports as the worst over both corners.
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# syn/check_layout.py then fails the run on a missing report, an unrouted net, a
+# router DRC violation or a negative slack at either corner.
+pnr: $(addprefix pnr-,$(foreach unit,$(PNR_UNITS),$(firstword $(subst :, ,$(unit)))))
 
-pnr-%:
-	$(call run-synth,$*,rtl/$(patsubst bnt_%,%,$*).f,$(abspath $(PNR_DIR))/$*/synth,core_clk,$(abspath $(PNR_DIR))/$*/eq/in/stages)
+pnr-%: force
+	@test -n "$(call pnr-list,$*)" || { echo "no layout unit $*"; exit 1; }
+	$(call run-synth,$*,$(call pnr-list,$*),$(abspath $(PNR_DIR))/$*/synth,core_clk,$(abspath $(PNR_DIR))/$*/eq/in/stages)
 	@top=$*; \
 	router=$$(command -v $(ROUTER)) || { echo "no $(ROUTER) on PATH"; exit 1; }; \
 	dir=$(abspath $(PNR_DIR))/$$top; \
@@ -133,26 +134,17 @@ pnr-%:
 	start=$$(date +%s); \
 	$(MAKE) -C $$dir -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$$top \
 	  SYNTH_NETLIST_FILES=$$dir/synth/$$top.v OPENROAD_EXE=$$router \
-	  NUM_CORES=$(JOBS) -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc \
+	  NUM_CORES=$(PNR_CORES) -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc \
 	  > $$dir/flow.log 2>&1 || { tail -30 $$dir/flow.log; echo "layout of $$top failed"; exit 1; }; \
-	echo "run time $$(( $$(date +%s) - start )) s"; \
-	python3 -c 'import json, sys; \
-	  metrics = json.load(open(sys.argv[1])); \
-	  route = json.load(open(sys.argv[2])); \
-	  checks = [("setup slack", metrics.get("finish__timing__setup__ws"), lambda v: v >= 0), \
-	            ("hold slack", metrics.get("finish__timing__hold__ws"), lambda v: v >= 0), \
-	            ("flow errors", metrics.get("finish__flow__errors__count"), lambda v: v == 0), \
-	            ("router DRC", route.get("detailedroute__route__drc_errors"), lambda v: v == 0)]; \
-	  bad = [name for name, value, good in checks if value is None or not good(value)]; \
-	  [print(f"{name:12} {value}") for name, value, good in checks]; \
-	  sys.exit(1 if bad else 0)' \
-	  $$dir/logs/asap7/$$top/base/6_report.json $$dir/logs/asap7/$$top/base/5_2_route.json \
-	  || { echo "layout of $$top failed its checks"; exit 1; }
-	$(call run-eqcheck,$*,rtl/$(patsubst bnt_%,%,$*).f,$(abspath $(PNR_DIR))/$*)
+	echo "$$(( $$(date +%s) - start ))" > $$dir/runtime.txt; \
+	python3 syn/check_layout.py $$dir $$top
+	$(call run-eqcheck,$*,$(call pnr-list,$*),$(abspath $(PNR_DIR))/$*)
 
 # $(call run-eqcheck,top,file list,unit folder)
 # The routed netlist is proved against the RTL. The checker wants its inputs one
-# folder below the folder it runs in, and only its exit code 0 is a pass.
+# folder below the folder it runs in, and only its exit code 0 is a pass. Every clock
+# port is listed. With more than one clock the checker's control rule is off, so the
+# crossings are left to the constraints and their assertions.
 define run-eqcheck
 	@eq=$(3)/eq; \
 	rm -f $$eq/in/ref.v* $$eq/in/routed.v; \
@@ -160,6 +152,8 @@ define run-eqcheck
 	  -o $$eq/in/ref.v --findings $$eq/in/ref.found -f $(2) > $$eq/ref.log 2>&1 \
 	  || { tail -20 $$eq/ref.log; echo "no reference for $(1)"; exit 1; }; \
 	cp $(3)/results/asap7/$(1)/base/6_final.v $$eq/in/routed.v; \
+	clocks=$$(grep -oE "^ *input +(wire +)?i_([ab]_)?([rt]x_)?clk *;" $$eq/in/routed.v \
+	  | grep -oE "i_[a-z_]*clk" | sort -u | sed "s/.*/'&'/" | paste -sd, | sed "s/,/, /g"); \
 	{ \
 	  echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
@@ -170,7 +164,8 @@ define run-eqcheck
 	  echo "mode: replace"; \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
-	  echo "clock: ['i_clk']"; \
+	  echo "clock: [$$clocks]"; \
+	  if [ "$$clocks" != "'i_clk'" ]; then echo "control_rule: off"; fi; \
 	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: 600"; \
 	} > $$eq/job.yaml; \
@@ -179,3 +174,58 @@ define run-eqcheck
 	  || { tail -5 $$eq/eqcheck.log; echo "equivalence of $(1) not proved"; exit 1; }; \
 	echo "routed $(1) equal to its RTL ($$(( $$(date +%s) - start )) s)"
 endef
+
+# ---------------------------------------------------------------------------
+# GATE LEVEL
+# ---------------------------------------------------------------------------
+# The whole node is synthesized with the testbench's parameters (GATE_PARAMS) and
+# wrapped, so that tb_node instantiates the netlist unchanged. Cells run from the
+# kit's models without timing, and the RAM macros from the project's models. Each
+# line of GATE_RUNS is NAME:START:TEST, where TEST is a line of the test list and
+# START is x (four-state, every register unknown) or random (two-state, random).
+GATE_DIR    := $(BUILD)/gate
+GATE_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+               $(ASAP7_DIR)/verilog/stdcell/empty.v
+
+.PHONY: gate gate-netlist
+
+gate:
+	@rm -rf $(GATE_DIR)
+	@$(MAKE) --no-print-directory gate-netlist
+	@status=0; for run in $(GATE_RUNS); do \
+	  $(MAKE) --no-print-directory gate-$${run%%:*} || status=1; \
+	done; exit $$status
+
+gate-netlist:
+	$(call run-synth,bnt_node,$(NODE_F),$(GATE_DIR)/synth,core_clk,,$(GATE_PARAMS))
+	@test -n "$(GATE_MODELS)" || { echo "no cell models in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
+	@python3 dv/gate/wrap_netlist.py $(GATE_DIR)/synth/bnt_node.v $(GATE_REBOOT) \
+	  $(GATE_DIR)/netlist.v $(GATE_DIR)/wrapper.sv
+	@grep -v -e tb_clock_probe -e dv/formal/bind dv/tb/tb.f > $(GATE_DIR)/tb.f
+
+gate-%: force
+	@set -- $$(echo "$(GATE_RUNS)" | tr ' ' '\n' | awk -F: -v n=$* '$$1 == n {print $$2, $$3}'); \
+	test -n "$$2" || { echo "no gate-level run $*"; exit 1; }; \
+	start=$$1; test_name=$$2; \
+	test -s $(GATE_DIR)/netlist.v || { echo "no netlist, run make gate"; exit 1; }; \
+	set -- $$(awk -v n=$$test_name '$$1 == n' $(TESTLIST)); \
+	test -n "$$1" || { echo "no test $$test_name in $(TESTLIST)"; exit 1; }; \
+	top=$$2; seed=$$3; shift 4; \
+	out=$(abspath $(GATE_DIR))/$*; rm -rf $$out; mkdir -p $$out; \
+	case $$start in \
+	  x) state= ;; \
+	  random) state="--two-state=random:$$seed --two-state-module bnt_node_netlist" ;; \
+	  *) echo "unknown start $$start"; exit 1 ;; \
+	esac; \
+	begin=$$(date +%s); \
+	if timeout $(GATE_TIMEOUT) $(SIM) sim -nospecify $(GATE_MODELS) -f $(MACROS_F) \
+	     $(GATE_DIR)/netlist.v $(GATE_DIR)/wrapper.sv dv/gate/bnt_gate_known.sv \
+	     -f $(GATE_DIR)/tb.f dv/model/bnt_model.c -Isw -Idv/model \
+	     $$state --top $$top --seed $$seed +out_dir=$$out "$$@" $(GATE_PLUSARGS_$*) > $$out/sim.log 2>&1; \
+	then status=PASS; else status=FAIL; fi; \
+	if [ $$status = PASS ] && ! grep -q "known outputs:" $$out/sim.log; then status=FAIL; fi; \
+	if [ $$status = PASS ] && ls $$out/*.pcap > /dev/null 2>&1; then \
+	  python3 dv/scripts/check_pcap.py $$out > $$out/pcap.log 2>&1 || status=FAIL; \
+	fi; \
+	echo "$* $$status $$(( $$(date +%s) - begin ))" | tee $$out/result; \
+	test $$status = PASS

@@ -46,7 +46,13 @@ read_lef {*}[words SYNTH_LEFS]
 
 # DESIGN
 set_design_rules -same_polarity
-read_rtl -top $top {*}[list_sources [words SYNTH_FILE_LISTS]]
+set parameters {}
+if {[info exists env(SYNTH_PARAMS)]} {
+  foreach parameter [words SYNTH_PARAMS] {
+    lappend parameters -parameter $parameter
+  }
+}
+read_rtl -top $top {*}$parameters {*}[list_sources [words SYNTH_FILE_LISTS]]
 read_sdc $env(SYNTH_SDC)
 
 # RESET NETS
