@@ -6,7 +6,6 @@ JOBS  ?= $(shell nproc)
 
 NODE_F   := rtl/bnt_node.f
 MACROS_F := rtl/sim_macros.f
-UNIT_F   := rtl/bqm.f rtl/dup.f
 SHIPPED  := bnt_node:$(NODE_F) bnt_bqm:rtl/bqm.f bnt_dup:rtl/dup.f
 
 .PHONY: all lint lint-verilator lint-slang test elab model formal equiv coverage clean
@@ -86,13 +85,46 @@ formal-%: force
 # ---------------------------------------------------------------------------
 # EQUIVALENT MUTANTS (outside CI: about 40 minutes)
 # ---------------------------------------------------------------------------
+# Every proof starts from a fresh copy in BUILD. The proof files name their copy
+# under build/equiv, which is moved to BUILD here.
 EQUIV_MUTANTS := M17 M22 M30 M33 M36 M42 M44 M49 M54
 
 equiv:
+	@rm -rf $(BUILD)/equiv $(BUILD)/eqy; mkdir -p $(BUILD)/equiv
 	@set -e; for mutant in $(EQUIV_MUTANTS); do \
-	  python3 dv/mutants/apply.py dv/mutants/mutants.tsv $$mutant build/equiv/$$mutant; \
-	  eqy -f -j $(JOBS) -d $(BUILD)/eqy/$$mutant dv/mutants/equiv/$$mutant.eqy; \
+	  python3 dv/mutants/apply.py dv/mutants/mutants.tsv $$mutant $(BUILD)/equiv/$$mutant; \
+	  sed 's|build/equiv/|$(BUILD)/equiv/|g' dv/mutants/equiv/$$mutant.eqy > $(BUILD)/equiv/$$mutant.eqy; \
+	  eqy -f -j $(JOBS) -d $(BUILD)/eqy/$$mutant $(BUILD)/equiv/$$mutant.eqy; \
 	done
+
+# ---------------------------------------------------------------------------
+# LAYOUT (outside CI)
+# ---------------------------------------------------------------------------
+# Every unit that bnt_node instantiates, as TOP:FILE_LIST. The parameterized units
+# are laid out with their defaults, which are those of ring port A.
+PNR_UNITS := bnt_rx_mac:rtl/rx.f bnt_rx_parser:rtl/rx.f \
+             bnt_axis_rx:rtl/axis.f bnt_axis_tx:rtl/axis.f \
+             bnt_fwd:rtl/fwd.f bnt_bqm:rtl/bqm.f bnt_dup:rtl/dup.f \
+             bnt_node_table:rtl/sup.f bnt_sup:rtl/sup.f \
+             bnt_tc:rtl/tc.f bnt_pdelay:rtl/pdelay.f bnt_frame_gen:rtl/frame_gen.f \
+             bnt_bmca:rtl/bmca.f bnt_servo:rtl/servo.f \
+             bnt_time_base:rtl/time.f bnt_pulse_gen:rtl/time.f bnt_regs:rtl/regs.f \
+             bnt_tx_path:rtl/tx.f bnt_tx_mac:rtl/tx.f
+# The whole node, run alone as pnr-bnt_node
+PNR_NODE  := bnt_node:$(NODE_F)
+
+# ---------------------------------------------------------------------------
+# GATE LEVEL (outside CI)
+# ---------------------------------------------------------------------------
+# The netlist takes tb_node's reboot interval, since the reset wait of the test
+# counts it in core cycles. The first run starts from a random two-state value,
+# the second from unknown registers and checks that the control outputs are known
+# in every cycle after reset.
+GATE_REBOOT  := 4000
+GATE_PARAMS  := REBOOT_CYCLES=$(GATE_REBOOT)
+GATE_RUNS    := danh:random:basic_danh danh_x:x:basic_danh
+GATE_PLUSARGS_danh_x := +FRAMES=10
+GATE_TIMEOUT ?= 14400
 
 # ---------------------------------------------------------------------------
 # COVERAGE (Verilator line, branch and cover points of the RTL)

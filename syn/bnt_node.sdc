@@ -1,19 +1,26 @@
 # CLOCKS
-# Times are in picoseconds, the unit of the ASAP7 libraries. The units that are laid
-# out alone have no ring ports, so those groups are set only where the top has them.
+# Times are in picoseconds, the unit of the ASAP7 libraries. The node has two ring
+# ports (a_, b_). A MAC laid out alone has one port clock without a prefix, and the
+# other units have the core clock only, so each port group is set where it exists.
 set core_period 2604
 set port_period 8000
-set ring_ports {}
-foreach port {a b} {
-  if {[llength [get_ports -quiet i_${port}_rx_clk]] > 0} {
-    lappend ring_ports $port
+set rx_ports {}
+set tx_ports {}
+foreach prefix {a_ b_ {}} {
+  if {[llength [get_ports -quiet i_${prefix}rx_clk]] > 0} {
+    lappend rx_ports $prefix
+  }
+  if {[llength [get_ports -quiet i_${prefix}tx_clk]] > 0} {
+    lappend tx_ports $prefix
   }
 }
 
 create_clock -name core_clk -period $core_period [get_ports i_clk]
-foreach port $ring_ports {
-  create_clock -name ${port}_rx_clk -period $port_period [get_ports i_${port}_rx_clk]
-  create_clock -name ${port}_tx_clk -period $port_period [get_ports i_${port}_tx_clk]
+foreach prefix $rx_ports {
+  create_clock -name ${prefix}rx_clk -period $port_period [get_ports i_${prefix}rx_clk]
+}
+foreach prefix $tx_ports {
+  create_clock -name ${prefix}tx_clk -period $port_period [get_ports i_${prefix}tx_clk]
 }
 
 set_clock_uncertainty -setup 50 [all_clocks]
@@ -36,10 +43,15 @@ set tree_latency 300
 set in_min [expr {$tree_latency + 20}]
 set out_min [expr {-($tree_latency + 20)}]
 
+proc port_side {name} {
+  set gmii {^[io]_(rx_clk|rx_rst_n|rxd|rx_dv|rx_er|tx_clk|tx_rst_n|txd|tx_en|tx_er)(\[|$)}
+  return [expr {[string match {[io]_[ab]_*} $name] || [regexp $gmii $name]}]
+}
+
 proc core_side {ports} {
   set core {}
   foreach port $ports {
-    if {![string match {[io]_[ab]_*} [get_full_name $port]]} {
+    if {![port_side [get_full_name $port]]} {
       lappend core $port
     }
   }
@@ -62,21 +74,24 @@ set gmii_setup 2500
 set gmii_hold 500
 set reset_in_max [expr {0.4 * $port_period}]
 
-foreach port $ring_ports {
-  set rx_inputs [get_ports "i_${port}_rxd* i_${port}_rx_dv i_${port}_rx_er"]
-  set rx_reset [get_ports i_${port}_rx_rst_n]
-  set tx_reset [get_ports i_${port}_tx_rst_n]
-  set tx_outputs [get_ports "o_${port}_txd* o_${port}_tx_en o_${port}_tx_er"]
+foreach prefix $rx_ports {
+  set rx_inputs [get_ports "i_${prefix}rxd* i_${prefix}rx_dv i_${prefix}rx_er"]
+  set rx_reset [get_ports i_${prefix}rx_rst_n]
 
-  set_input_delay -clock ${port}_rx_clk -max [expr {$port_period - $gmii_setup}] $rx_inputs
-  set_input_delay -clock ${port}_rx_clk -min $gmii_hold $rx_inputs
-  set_input_delay -clock ${port}_rx_clk -max $reset_in_max $rx_reset
-  set_input_delay -clock ${port}_rx_clk -min $in_min $rx_reset
-  set_input_delay -clock ${port}_tx_clk -max $reset_in_max $tx_reset
-  set_input_delay -clock ${port}_tx_clk -min $in_min $tx_reset
+  set_input_delay -clock ${prefix}rx_clk -max [expr {$port_period - $gmii_setup}] $rx_inputs
+  set_input_delay -clock ${prefix}rx_clk -min $gmii_hold $rx_inputs
+  set_input_delay -clock ${prefix}rx_clk -max $reset_in_max $rx_reset
+  set_input_delay -clock ${prefix}rx_clk -min $in_min $rx_reset
+}
 
-  set_output_delay -clock ${port}_tx_clk -max $gmii_setup $tx_outputs
-  set_output_delay -clock ${port}_tx_clk -min [expr {-$gmii_hold}] $tx_outputs
+foreach prefix $tx_ports {
+  set tx_reset [get_ports i_${prefix}tx_rst_n]
+  set tx_outputs [get_ports "o_${prefix}txd* o_${prefix}tx_en o_${prefix}tx_er"]
+
+  set_input_delay -clock ${prefix}tx_clk -max $reset_in_max $tx_reset
+  set_input_delay -clock ${prefix}tx_clk -min $in_min $tx_reset
+  set_output_delay -clock ${prefix}tx_clk -max $gmii_setup $tx_outputs
+  set_output_delay -clock ${prefix}tx_clk -min [expr {-$gmii_hold}] $tx_outputs
 }
 
 # LINK STATUS
@@ -106,33 +121,46 @@ proc sync_flops {clocks} {
   return $flops
 }
 
-if {[llength $ring_ports] > 0} {
+# A MAC laid out alone names its FIFO storage without the instance prefix of the node.
+set mac_scope [expr {[llength [get_ports -quiet i_a_rx_clk]] > 0 ? {*u_rx_mac_*} : {}}]
+set port_clocks [get_clocks -quiet {*rx_clk *tx_clk}]
+
+if {[llength $port_clocks] > 0} {
   set core_clock [get_clocks core_clk]
-  set port_clocks [get_clocks {*_rx_clk *_tx_clk}]
   set core_sync_flops [sync_flops $core_clock]
   set port_sync_flops [sync_flops $port_clocks]
-  set rx_storage [get_cells -hierarchical *u_rx_mac_*u_word_fifo?mem_r*]
-  set tx_storage [get_cells -hierarchical *u_tx_mac_*u_fifo?mem_r*]
+  set rx_storage [get_cells -quiet -hierarchical ${mac_scope}u_word_fifo?mem_r*]
+  set tx_storage [get_cells -quiet -hierarchical [string map {rx_mac tx_mac} $mac_scope]u_fifo?mem_r*]
 
   # Gray pointers, toggles and handshake levels into the core
-  set_max_delay $core_period -ignore_clock_latency -from $port_clocks -to $core_sync_flops
-  # The same kinds of signal into the port domains, and the quasi-static port settings
-  set_max_delay $port_period -ignore_clock_latency -from $core_clock -to $port_sync_flops
-  # Receive FIFO words are read in the core only after their pointer has passed the synchronizer
-  set_max_delay $core_period -ignore_clock_latency -from $rx_storage -to $core_clock
-  # Transmit FIFO words are read in the port domain only after their pointer has passed the synchronizer
-  set_max_delay $port_period -ignore_clock_latency -from $tx_storage -to $port_clocks
-  # Asynchronous link inputs into the first synchronizer stage
-  set_max_delay $core_period -ignore_clock_latency -from $link_inputs -to $core_sync_flops
+  if {[llength $core_sync_flops] > 0} {
+    set_max_delay $core_period -ignore_clock_latency -from $port_clocks -to $core_sync_flops
+    # Hold between unrelated clocks has no meaning, and a synchronizer absorbs an early change
+    set_false_path -hold -from $port_clocks -to $core_sync_flops
+  }
 
-  # Hold between unrelated clocks has no meaning, and a synchronizer absorbs an early change
-  set_false_path -hold -from $port_clocks -to $core_sync_flops
-  # Same reason, crossings into the port domains
-  set_false_path -hold -from $core_clock -to $port_sync_flops
-  # A FIFO word is read several destination cycles after it was written
-  set_false_path -hold -from $rx_storage -to $core_clock
-  # Same reason, transmit FIFO words
-  set_false_path -hold -from $tx_storage -to $port_clocks
-  # The link inputs have no clock to hold against
-  set_false_path -hold -from $link_inputs -to $core_sync_flops
+  # The same kinds of signal into the port domains, and the quasi-static port settings
+  if {[llength $port_sync_flops] > 0} {
+    set_max_delay $port_period -ignore_clock_latency -from $core_clock -to $port_sync_flops
+    set_false_path -hold -from $core_clock -to $port_sync_flops
+  }
+
+  # Receive FIFO words are read in the core only after their pointer has passed the
+  # synchronizer, several core cycles after they were written
+  if {[llength $rx_storage] > 0} {
+    set_max_delay $core_period -ignore_clock_latency -from $rx_storage -to $core_clock
+    set_false_path -hold -from $rx_storage -to $core_clock
+  }
+
+  # Same for transmit FIFO words read in the port domain
+  if {[llength $tx_storage] > 0} {
+    set_max_delay $port_period -ignore_clock_latency -from $tx_storage -to [get_clocks *tx_clk]
+    set_false_path -hold -from $tx_storage -to [get_clocks *tx_clk]
+  }
+
+  # Asynchronous link inputs into the first synchronizer stage, with no clock to hold against
+  if {[llength $link_inputs] > 0} {
+    set_max_delay $core_period -ignore_clock_latency -from $link_inputs -to $core_sync_flops
+    set_false_path -hold -from $link_inputs -to $core_sync_flops
+  }
 }

@@ -5,6 +5,9 @@ export DESIGN_NAME ?= bnt_node
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE      = $(DESIGN_DIR)/bnt_node.sdc
 
+# Slack per corner, GMII hold at the pins and unrouted nets, for check_layout.py
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corners.tcl
+
 # MACROS
 # Only the RAM macros that the netlists instantiate.
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
@@ -30,7 +33,15 @@ export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY    = 0.55
 
+# PINS
+# Units with a configuration bus have more pins than the edge of a core sized by
+# utilization holds on one layer pair, so pins take every track on two pairs.
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # TIMING REPAIR
 # Hold is repaired with 60 ps to spare, because detailed routing takes back some
 # 35 ps on port paths at the fast corner.
 export HOLD_SLACK_MARGIN = 60
+export POST_CTS_TCL      = $(DESIGN_DIR)/hold_repair.tcl
