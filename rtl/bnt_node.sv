@@ -79,19 +79,21 @@ module bnt_node
   // ---------------------------------------------------------------------------
   // CONFIGURATION AND TIME
   // ---------------------------------------------------------------------------
-  cfg_t                          cfg;
-  status_t                       status;
-  status_t                       fwd_status;
-  stat_ev_t                      stat_ev;
-  logic      [        IRQ_W-1:0] irq_ev;
-  tstamp_t                       now;
-  tstamp_t                       now_next;
-  logic      [ ADDEND_INT_W-1:0] addend_int;
-  logic      [ADDEND_FRAC_W-1:0] addend_frac;
-  logic      [     NUM_RING-1:0] link_up;
-  logic      [     NUM_RING-1:0] link_up_r;
+  cfg_t                            cfg;
+  status_t                         status;
+  status_t                         fwd_status;
+  stat_ev_t                        stat_ev;
+  logic        [        IRQ_W-1:0] irq_ev;
+  tstamp_t                         now;
+  tstamp_t                         now_next;
+  logic                            next_step;
+  logic signed [   SLEW_INC_W-1:0] slew_ahead;
+  logic        [ ADDEND_INT_W-1:0] addend_int;
+  logic        [ADDEND_FRAC_W-1:0] addend_frac;
+  logic        [     NUM_RING-1:0] link_up;
+  logic        [     NUM_RING-1:0] link_up_r;
 
-  servo_tb_t                     servo_tb;
+  servo_tb_t                       servo_tb;
   bnt_time_base u_time_base (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -99,6 +101,8 @@ module bnt_node
       .i_servo      (servo_tb),
       .o_now        (now),
       .o_next       (now_next),
+      .o_next_step  (next_step),
+      .o_slew_ahead (slew_ahead),
       .o_addend_int (addend_int),
       .o_addend_frac(addend_frac)
   );
@@ -108,6 +112,7 @@ module bnt_node
       .i_rst_n       (i_rst_n),
       .i_cfg         (cfg),
       .i_next        (now_next),
+      .i_next_step   (next_step),
       .o_pps         (o_pps),
       .o_sample_pulse(o_sample_pulse)
   );
@@ -226,6 +231,7 @@ module bnt_node
         .i_word_fire     (wr_valid[port] && wr_ready[port]),
         .i_sfd           (sfd[port]),
         .i_now           (now),
+        .i_slew_ahead    (slew_ahead),
         .i_speed         (port_speed[port]),
         .i_rx_latency    (rx_latency[port]),
         .o_hdr           (hdr[port]),
