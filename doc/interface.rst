@@ -800,13 +800,13 @@ Register map
    * - 0x144
      - SERVO_KP
      - RW
-     - 0
-     - proportional gain of the servo
+     - 0x80000000
+     - proportional gain of the servo per Sync, 2^-32 per unit
    * - 0x148
      - SERVO_KI
      - RW
-     - 0
-     - integral gain of the servo
+     - 0x10000000
+     - integral gain of the servo per Sync, 2^-32 per unit
    * - 0x14C
      - STEP_THRESHOLD
      - RW
@@ -1303,13 +1303,20 @@ Counters
      - frames counted in one of the six ordered receive error counters
    * - 1
      - LRE_UNIQUE
-     - first copies, whose duplicate test found no live entry
+     - duplicate-table entries that left the table holding one copy in
+       all, counted on the port that sent it
    * - 2
      - LRE_DUPLICATE
-     - later copies whose test found no requested forward bit set
+     - entries that left holding two copies, counted on each port that
+       sent one
    * - 3
      - LRE_MULTI
-     - later copies whose test found a requested forward bit set
+     - entries that left holding three or more copies, counted on each
+       port that sent one
+
+LRE_UNIQUE, LRE_DUPLICATE and LRE_MULTI count an entry in the cycles after
+it leaves the duplicate table by aging, eviction or flush, not when a copy
+arrives. The specification's Redundancy statistics section gives the rules.
 
 .. list-table::
    :header-rows: 1

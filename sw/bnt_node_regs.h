@@ -253,9 +253,10 @@
 #define BNT_SERVO_CTRL_RESET        0x00000000u
 #define BNT_SERVO_CTRL_MASK         0x00000001u
 #define BNT_SERVO_CTRL_EN           (1u << 0)
-#define BNT_SERVO_KP                0x144u
-#define BNT_SERVO_KI                0x148u
-#define BNT_SERVO_GAIN_RESET        0x00000000u
+#define BNT_SERVO_KP                0x144u /* per Sync, 2^-32 per unit */
+#define BNT_SERVO_KP_RESET          0x80000000u
+#define BNT_SERVO_KI                0x148u /* per Sync, 2^-32 per unit */
+#define BNT_SERVO_KI_RESET          0x10000000u
 #define BNT_SERVO_GAIN_MASK         0xFFFFFFFFu
 #define BNT_STEP_THRESHOLD          0x14Cu /* ns */
 #define BNT_STEP_THRESHOLD_RESET    20000u

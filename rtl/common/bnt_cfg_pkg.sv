@@ -80,8 +80,8 @@ package bnt_cfg_pkg;
     logic [3:0]              announce_timeout;  // announceReceiptTimeout, in intervals
     // servo
     logic                    servo_en;
-    logic [31:0]             servo_kp;  // proportional gain, 2^-16 per unit
-    logic [31:0]             servo_ki;  // integral gain, 2^-16 per unit
+    logic [31:0]             servo_kp;  // proportional gain per Sync, 2^-32 per unit
+    logic [31:0]             servo_ki;  // integral gain per Sync, 2^-32 per unit
     logic [31:0]             step_threshold_ns;
     logic [23:0]             combine_window_us;
     logic [23:0]             holdover_us;  // no sample for this long enters holdover

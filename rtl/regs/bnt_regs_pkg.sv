@@ -154,6 +154,8 @@ package bnt_regs_pkg;
   localparam logic [31:0] RESET_UTC_OFFSET = 32'd37;
   localparam logic [31:0] RESET_SYNC_INTERVAL = 32'd125_000;
   localparam logic [31:0] RESET_ANNOUNCE_INTERVAL = 32'd1_000_000;
+  localparam logic [31:0] RESET_SERVO_KP = 32'h8000_0000;  // per Sync, 2^-32 per unit
+  localparam logic [31:0] RESET_SERVO_KI = 32'h1000_0000;
   localparam logic [31:0] RESET_STEP_THRESHOLD = 32'd20_000;
   localparam logic [31:0] RESET_COMBINE_WINDOW = 32'd100;
   localparam logic [31:0] RESET_HOLDOVER_TIME = 32'd1_000_000;
@@ -392,6 +394,8 @@ package bnt_regs_pkg;
       RW_UTC_OFFSET: value = RESET_UTC_OFFSET;
       RW_SYNC_INTERVAL: value = RESET_SYNC_INTERVAL;
       RW_ANNOUNCE_INTERVAL: value = RESET_ANNOUNCE_INTERVAL;
+      RW_SERVO_KP: value = RESET_SERVO_KP;
+      RW_SERVO_KI: value = RESET_SERVO_KI;
       RW_STEP_THRESHOLD: value = RESET_STEP_THRESHOLD;
       RW_COMBINE_WINDOW: value = RESET_COMBINE_WINDOW;
       RW_HOLDOVER_TIME: value = RESET_HOLDOVER_TIME;
