@@ -821,7 +821,7 @@ Register map
    * - 0x154
      - HOLDOVER_TIME
      - RW
-     - 1000000
+     - 3000000
      - [23:0] us without an offset after which the servo enters
        holdover
    * - 0x160

@@ -158,7 +158,7 @@ package bnt_regs_pkg;
   localparam logic [31:0] RESET_SERVO_KI = 32'h1000_0000;
   localparam logic [31:0] RESET_STEP_THRESHOLD = 32'd20_000;
   localparam logic [31:0] RESET_COMBINE_WINDOW = 32'd100;
-  localparam logic [31:0] RESET_HOLDOVER_TIME = 32'd1_000_000;
+  localparam logic [31:0] RESET_HOLDOVER_TIME = 32'd3_000_000;
   localparam logic [31:0] RESET_NODE_TICK = 32'd384_000;  // 1 ms
   localparam logic [31:0] RESET_LIFE_CHECK = 32'd2000;
   localparam logic [31:0] RESET_NODE_FORGET = 32'd60_000;

@@ -197,7 +197,7 @@ class test_reg_map extends tb_test;
     add('h148, "SERVO_KI", RW, 32'h1000_0000, 32'hFFFF_FFFF);
     add('h14C, "STEP_THRESHOLD", RW, 20000, 32'hFFFF_FFFF);
     add('h150, "COMBINE_WINDOW", RW, 100, 32'h00FF_FFFF);
-    add('h154, "HOLDOVER_TIME", RW, 1000000, 32'h00FF_FFFF);
+    add('h154, "HOLDOVER_TIME", RW, 3000000, 32'h00FF_FFFF);
     add('h160, "PTP_STATUS", RO, 0, 32'h0007_0777);
     add('h164, "GM_ID_LO", RO, 0, 32'hFFFF_FFFF);
     add('h168, "GM_ID_HI", RO, 0, 32'hFFFF_FFFF);
