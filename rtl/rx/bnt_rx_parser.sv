@@ -320,7 +320,8 @@ module bnt_rx_parser
   logic        [TOD_COMP_W-1:0] comp_wrap_r;
   logic        [          31:0] tod_comp_r;
   logic        [TOD_COMP_W-1:0] tod_wrap_r;
-  logic signed [SLEW_SUM_W-1:0] slew_sum;
+  logic signed [SLEW_SUM_W-1:0] slew_window;  // slew of the whole cycles
+  logic signed [SLEW_SUM_W-1:0] slew_edge;  // and of the fraction of a cycle
 
   always_comb begin
     if (PORT == PORT_C) begin
@@ -355,7 +356,8 @@ module bnt_rx_parser
     logic signed [SLEW_INC_W-1:0] slew_unused;
     /* verilator lint_on UNUSEDSIGNAL */
     assign slew_unused = i_slew_ahead;
-    assign slew_sum    = '0;
+    assign slew_window = '0;
+    assign slew_edge   = '0;
   end else begin : g_slew
     typedef struct packed {
       logic [STAMP_W-1:0]           stamp;
@@ -443,7 +445,8 @@ module bnt_rx_parser
       end
     end
 
-    assign slew_sum = window_sum_r + edge_part_r;
+    assign slew_window = window_sum_r;
+    assign slew_edge   = edge_part_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -451,8 +454,8 @@ module bnt_rx_parser
       tod_comp_r <= '0;
       tod_wrap_r <= '0;
     end else begin
-      tod_comp_r <= comp_r + 32'(slew_sum);
-      tod_wrap_r <= comp_wrap_r - TOD_COMP_W'(slew_sum);
+      tod_comp_r <= comp_r + 32'(slew_window) + 32'(slew_edge);
+      tod_wrap_r <= comp_wrap_r - TOD_COMP_W'(slew_window) - TOD_COMP_W'(slew_edge);
     end
   end
 
