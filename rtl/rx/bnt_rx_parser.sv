@@ -956,6 +956,34 @@ module bnt_rx_parser
     a_change_in_window :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       g_slew.change_level != '0 |-> g_slew.head_age <= STAMP_W'(g_slew.window));
+
+    // Reference sum of the window over a plain history of every cycle
+    localparam int HISTORY = 512;
+    localparam int HISTORY_W = $clog2(HISTORY);
+    logic signed [SLEW_INC_W-1:0] history_r[HISTORY];
+    logic [HISTORY_W-1:0] history_at_r;
+    logic signed [SLEW_SUM_W-1:0] history_sum_r;
+    logic [WINDOW_W:0] settled_r;  // cycles summed since reset or a new speed
+    logic signed [SLEW_INC_W-1:0] history_out;
+
+    assign history_out = (settled_r >= (WINDOW_W + 1)'(g_slew.window))
+        ? history_r[history_at_r - HISTORY_W'(g_slew.window)] : '0;
+
+    always_ff @(posedge i_clk) begin
+      history_r[history_at_r] <= i_slew_ahead;
+      if (!i_rst_n || g_slew.flush) begin
+        history_at_r  <= '0;
+        history_sum_r <= '0;
+        settled_r     <= '0;
+      end else begin
+        history_at_r  <= history_at_r + 1'b1;
+        history_sum_r <= history_sum_r + SLEW_SUM_W'(i_slew_ahead) - SLEW_SUM_W'(history_out);
+        settled_r     <= (&settled_r) ? settled_r : settled_r + 1'b1;
+      end
+    end
+
+    a_window_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) g_slew.window_sum_r == history_sum_r);
   end
 `endif
 
