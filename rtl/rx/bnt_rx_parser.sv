@@ -320,7 +320,8 @@ module bnt_rx_parser
   logic        [TOD_COMP_W-1:0] comp_wrap_r;
   logic        [          31:0] tod_comp_r;
   logic        [TOD_COMP_W-1:0] tod_wrap_r;
-  logic signed [SLEW_SUM_W-1:0] slew_sum;
+  logic signed [SLEW_SUM_W-1:0] slew_window;  // slew of the whole cycles
+  logic signed [SLEW_SUM_W-1:0] slew_edge;  // and of the fraction of a cycle
 
   always_comb begin
     if (PORT == PORT_C) begin
@@ -355,7 +356,8 @@ module bnt_rx_parser
     logic signed [SLEW_INC_W-1:0] slew_unused;
     /* verilator lint_on UNUSEDSIGNAL */
     assign slew_unused = i_slew_ahead;
-    assign slew_sum    = '0;
+    assign slew_window = '0;
+    assign slew_edge   = '0;
   end else begin : g_slew
     typedef struct packed {
       logic [STAMP_W-1:0]           stamp;
@@ -443,7 +445,8 @@ module bnt_rx_parser
       end
     end
 
-    assign slew_sum = window_sum_r + edge_part_r;
+    assign slew_window = window_sum_r;
+    assign slew_edge   = edge_part_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -451,8 +454,8 @@ module bnt_rx_parser
       tod_comp_r <= '0;
       tod_wrap_r <= '0;
     end else begin
-      tod_comp_r <= comp_r + 32'(slew_sum);
-      tod_wrap_r <= comp_wrap_r - TOD_COMP_W'(slew_sum);
+      tod_comp_r <= comp_r + 32'(slew_window) + 32'(slew_edge);
+      tod_wrap_r <= comp_wrap_r - TOD_COMP_W'(slew_window) - TOD_COMP_W'(slew_edge);
     end
   end
 
@@ -953,6 +956,34 @@ module bnt_rx_parser
     a_change_in_window :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       g_slew.change_level != '0 |-> g_slew.head_age <= STAMP_W'(g_slew.window));
+
+    // Reference sum of the window over a plain history of every cycle
+    localparam int HISTORY = 512;
+    localparam int HISTORY_W = $clog2(HISTORY);
+    logic signed [SLEW_INC_W-1:0] history_r[HISTORY];
+    logic [HISTORY_W-1:0] history_at_r;
+    logic signed [SLEW_SUM_W-1:0] history_sum_r;
+    logic [WINDOW_W:0] settled_r;  // cycles summed since reset or a new speed
+    logic signed [SLEW_INC_W-1:0] history_out;
+
+    assign history_out = (settled_r >= (WINDOW_W + 1)'(g_slew.window))
+        ? history_r[history_at_r - HISTORY_W'(g_slew.window)] : '0;
+
+    always_ff @(posedge i_clk) begin
+      history_r[history_at_r] <= i_slew_ahead;
+      if (!i_rst_n || g_slew.flush) begin
+        history_at_r  <= '0;
+        history_sum_r <= '0;
+        settled_r     <= '0;
+      end else begin
+        history_at_r  <= history_at_r + 1'b1;
+        history_sum_r <= history_sum_r + SLEW_SUM_W'(i_slew_ahead) - SLEW_SUM_W'(history_out);
+        settled_r     <= (&settled_r) ? settled_r : settled_r + 1'b1;
+      end
+    end
+
+    a_window_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) g_slew.window_sum_r == history_sum_r);
   end
 `endif
 
