@@ -4,3 +4,4 @@ rtl/macros/fakeram7_256x32.sv
 rtl/macros/fakeram_256x128.sv
 rtl/macros/fakeram_256x64.sv
 rtl/macros/fakeram_512x8.sv
+rtl/macros/fakeregfile_32x46.sv
