@@ -8,6 +8,7 @@ rtl/common/bnt_sync_bit.sv
 rtl/common/bnt_sync_pulse.sv
 rtl/common/bnt_cdc_fifo.sv
 rtl/common/bnt_ram_sp.sv
+rtl/common/bnt_ram_rf.sv
 rtl/time/bnt_time_base.sv
 rtl/time/bnt_pulse_gen.sv
 rtl/regs/bnt_regs_pkg.sv
@@ -33,6 +34,7 @@ rtl/fwd/bnt_fwd.sv
 rtl/sup/bnt_node_table_pkg.sv
 rtl/sup/bnt_node_table.sv
 rtl/ptp/bnt_tc_pkg.sv
+rtl/ptp/bnt_tc_store.sv
 rtl/ptp/bnt_tc_ctx.sv
 rtl/ptp/bnt_tc_held.sv
 rtl/ptp/bnt_tc_fu.sv
