@@ -323,9 +323,10 @@ module tb_tc;
     endcase
   endfunction
 
+  // The table answers a patch read within six cycles of its shared read port.
   task automatic read_patch(input int q, input ptp_ctx_t ctx, output ptp_patch_t value);
     patch_ctx[q] = ctx;
-    step(2);
+    step(8);
     value = patch[q];
   endtask
 
@@ -378,7 +379,7 @@ module tb_tc;
 
   // The samples seen since the last call must be exactly those expected, in any order.
   task automatic expect_samples(input sync_sample_t want[$], input string what);
-    step(8);
+    step(24);
     check(sample_q.size() == want.size(), $sformatf(
           "%s: %0d samples, expected %0d", what, sample_q.size(), want.size()));
     foreach (want[i]) begin
@@ -1039,21 +1040,20 @@ module tb_tc;
           fold_cycle = cycle;
         end
       join
-      step(12);
+      step(40);
       check(fold_cycle >= 0 && report_cycle >= 0, "fold window: no fold or no report");
       check(gen_q.size() == 1, $sformatf(
             "fold window %0d: %0d Follow_Up requests, expected 1", k, gen_q.size()));
-      $display("fold window: request read %0d cycles after the fold request",
-               report_cycle + 1 - fold_cycle);
+      $display("fold window: report %0d cycles after the fold request", report_cycle - fold_cycle);
       if (gen_q.size() == 1) begin
-        // the request reads the entry in the cycle after its report
+        // the request reads the entry in the cycle after its report at the earliest
         if (report_cycle + 1 >= fold_cycle) begin
           check(gen_q[0].cf == folded, $sformatf(
-                "fold window: read %0d cycles after the fold request, cf %h, expected %h",
-                report_cycle + 1 - fold_cycle, gen_q[0].cf, folded));
+                "fold window: report %0d cycles after the fold request, cf %h, expected %h",
+                report_cycle - fold_cycle, gen_q[0].cf, folded));
         end else begin
           check(gen_q[0].cf == folded || gen_q[0].cf == unfolded, $sformatf(
-                "fold window: read before the fold request, cf %h", gen_q[0].cf));
+                "fold window: report before the fold request, cf %h", gen_q[0].cf));
         end
       end
       gen_q.delete();
@@ -1067,6 +1067,30 @@ module tb_tc;
       step(6);
       free_q.delete();
     end
+  endtask
+
+  // A runt Sync whose PTP header never came whole is ready at its bad end, so the
+  // report of its copy to a two-step port is dropped and the entry goes free.
+  task automatic test_runt_report();
+    frame_t   f;
+    ptp_ctx_t ctx;
+    bit       took;
+
+    gen_q.delete();
+    f = make_frame(PORT_A, PTP_SYNC, 1'b0, 16'd1400);
+    f.bad = 1'b1;
+    send_hdr(f, ctx, took);
+    send_bind(PORT_A, ctx, handle_t'(360), 1'b1);
+    report[1] = '{ctx: ctx, port: PORT_B, two_step: 1'b1, ts: '0};
+    present_reports(3'b010);
+    step(6);
+    send_end(f);
+    free_frame(handle_t'(360));
+    step(40);
+    check(gen_q.size() == 0, "Follow_Up asked for a runt Sync that ended bad");
+    check(free_q.size() == 1 && free_q[0] == ctx, "runt Sync's entry not freed");
+    free_q.delete();
+    expect_samples(empty_samples, "runt Sync");
   endtask
 
   // Nothing stays allocated once every frame is freed.
@@ -1140,6 +1164,7 @@ module tb_tc;
     test_report_owed();
     test_fold_window();
     test_ctx_hold();
+    test_runt_report();
     check_idle();
 
     step(10);

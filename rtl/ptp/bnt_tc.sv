@@ -66,8 +66,11 @@ module bnt_tc
   logic                                    owed_valid;
   ptp_ctx_t                                owed_ctx;
   egress_mask_t                            owed_mask;
+  logic         [NUM_EGRESS-1:0]           view_req;
   ptp_ctx_t     [NUM_EGRESS-1:0]           view_ctx;
-  entry_view_t  [NUM_EGRESS-1:0]           view;
+  logic         [NUM_EGRESS-1:0]           view_grant;
+  logic         [NUM_EGRESS-1:0]           view_valid;
+  entry_view_t                             view;
   logic                                    ctx_free_valid;
   ptp_ctx_t                                ctx_free;
   logic         [NUM_EGRESS-1:0]           take;
@@ -75,10 +78,12 @@ module bnt_tc
   logic         [NUM_EGRESS-1:0]           frame_end;
   ptp_ts_t      [NUM_EGRESS-1:0]           end_origin;
   logic         [NUM_EGRESS-1:0][CF_W-1:0] link_asym;
+  logic         [NUM_EGRESS-1:0]           fold_done;
+  fold_req_t                               fold_done_req;
   logic         [NUM_EGRESS-1:0]           fold_good;
-  logic         [NUM_EGRESS-1:0]           sample_fold_valid_r;
-  fold_req_t    [NUM_EGRESS-1:0]           sample_fold_r;
-  logic         [NUM_EGRESS-1:0][CF_W-1:0] fold_base;
+  logic         [          CF_W-1:0]       fold_done_base;
+  fold_req_t    [NUM_EGRESS-1:0]           sample_fold;
+  logic         [NUM_EGRESS-1:0][CF_W-1:0] sample_base;
 
   logic         [NUM_EGRESS-1:0]           ctx_full;
   logic                                    report_cancel;
@@ -121,7 +126,10 @@ module bnt_tc
       .i_owed_valid       (owed_valid),
       .i_owed_ctx         (owed_ctx),
       .i_owed_mask        (owed_mask),
+      .i_view_req         (view_req),
       .i_view_ctx         (view_ctx),
+      .o_view_grant       (view_grant),
+      .o_view_valid       (view_valid),
       .o_view             (view),
       .i_patch_ctx        (i_patch_ctx),
       .o_patch            (o_patch),
@@ -138,8 +146,10 @@ module bnt_tc
       .o_end              (frame_end),
       .o_end_origin       (end_origin),
       .o_link_asym        (link_asym),
+      .o_fold_valid       (fold_done),
+      .o_fold             (fold_done_req),
       .o_fold_good        (fold_good),
-      .o_fold_base        (fold_base)
+      .o_fold_base        (fold_done_base)
   );
 
   assign o_ctx_free_valid = ctx_free_valid;
@@ -193,7 +203,10 @@ module bnt_tc
       .i_report        (i_report),
       .i_ctx_free_valid(ctx_free_valid),
       .i_ctx_free      (ctx_free),
+      .o_view_req      (view_req),
       .o_view_ctx      (view_ctx),
+      .i_view_grant    (view_grant),
+      .i_view_valid    (view_valid),
       .i_view          (view),
       .o_wait_valid    (fu_wait_valid),
       .o_wait_ctx      (fu_wait_ctx),
@@ -205,18 +218,12 @@ module bnt_tc
   // ---------------------------------------------------------------------------
   // SERVO SAMPLES
   // ---------------------------------------------------------------------------
-  // The table gives the folded base two cycles after the fold request, so the
-  // samples see the request one cycle late.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sample_fold_valid_r <= '0;
-    end else begin
-      sample_fold_valid_r <= fold_valid;
+  // The table finishes one fold at a time, so every port sees the same fold data.
+  always_comb begin
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      sample_fold[p] = fold_done_req;
+      sample_base[p] = fold_done_base;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    sample_fold_r <= fold;
   end
 
   bnt_tc_sample u_sample (
@@ -230,10 +237,10 @@ module bnt_tc
       .i_end         (frame_end),
       .i_end_origin  (end_origin),
       .i_link_asym   (link_asym),
-      .i_fold_valid  (sample_fold_valid_r),
-      .i_fold        (sample_fold_r),
+      .i_fold_valid  (fold_done),
+      .i_fold        (sample_fold),
       .i_fold_good   (fold_good),
-      .i_fold_base   (fold_base),
+      .i_fold_base   (sample_base),
       .o_sample_valid(o_sample_valid),
       .o_sample      (o_sample)
   );

@@ -12,9 +12,12 @@ module bnt_tc_fu
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            i_ctx_free_valid,
     input  ptp_ctx_t                        i_ctx_free,
-    // entry read ports
+    // entry reads through the table's shared port
+    output logic           [NUM_EGRESS-1:0] o_view_req,
     output ptp_ctx_t       [NUM_EGRESS-1:0] o_view_ctx,
-    input  entry_view_t    [NUM_EGRESS-1:0] i_view,
+    input  logic           [NUM_EGRESS-1:0] i_view_grant,
+    input  logic           [NUM_EGRESS-1:0] i_view_valid,
+    input  entry_view_t                     i_view,
     output logic           [NUM_EGRESS-1:0] o_wait_valid,  // entries read by a waiting report
     output ptp_ctx_t       [NUM_EGRESS-1:0] o_wait_ctx,
     // generator
@@ -33,6 +36,8 @@ module bnt_tc_fu
   // DECLARATIONS
   // ---------------------------------------------------------------------------
   logic      [NUM_EGRESS-1:0] r1_valid_r;
+  logic      [NUM_EGRESS-1:0] r1_sent_r;  // read granted, answer awaited
+  logic      [NUM_EGRESS-1:0] r1_answer;
   ptp_ctx_t  [NUM_EGRESS-1:0] r1_ctx_r;
   port_e     [NUM_EGRESS-1:0] r1_port_r;
   rtime_t    [NUM_EGRESS-1:0] r1_rtime_r;
@@ -65,17 +70,20 @@ module bnt_tc_fu
   // ---------------------------------------------------------------------------
   // REPORT
   // ---------------------------------------------------------------------------
-  // A cut-through Sync can leave before its own end, so the report waits until the
-  // entry holds the origin. It also waits while a fold of the entry is in flight, so
-  // that it never reads the base from before the fold. It is dropped if the Sync ended
-  // bad, or if the entry is freed meanwhile.
+  // A cut-through Sync can leave before its own end, so the report reads the entry
+  // again until it holds the origin. It also reads again while a fold of the entry is
+  // in flight, so that it never takes the base from before the fold. It is dropped if
+  // the Sync ended bad, or if the entry is freed meanwhile.
   always_comb begin
     for (int p = 0; p < NUM_EGRESS; p++) begin
+      o_view_req[p] = r1_valid_r[p] && !r1_sent_r[p];
       o_view_ctx[p] = r1_ctx_r[p];
-      r1_drop[p] = (i_ctx_free_valid && (i_ctx_free == r1_ctx_r[p])) || !i_view[p].owned
-          || (i_view[p].in_port == PORT_LOCAL) || (i_view[p].msg_type != PTP_SYNC)
-          || (i_view[p].origin_known && i_view[p].bad);
-      r1_go[p] = r1_valid_r[p] && !r1_drop[p] && i_view[p].origin_known && i_view[p].ready;
+      r1_answer[p] = i_view_valid[p] && r1_sent_r[p];
+      r1_drop[p] = (i_ctx_free_valid && (i_ctx_free == r1_ctx_r[p]))
+          || (r1_answer[p] && (!i_view.owned || (i_view.in_port == PORT_LOCAL)
+          || (i_view.msg_type != PTP_SYNC) || (i_view.origin_known && i_view.bad)));
+      r1_go[p] = r1_valid_r[p] && r1_answer[p] && !r1_drop[p] && i_view.origin_known
+          && i_view.ready;
     end
   end
 
@@ -85,11 +93,17 @@ module bnt_tc_fu
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       r1_valid_r <= '0;
+      r1_sent_r  <= '0;
       r2_valid_r <= '0;
     end else begin
       for (int p = 0; p < NUM_EGRESS; p++) begin
         r1_valid_r[p] <= (i_report_valid[p] && i_report[p].two_step)
             || (r1_valid_r[p] && !r1_go[p] && !r1_drop[p]);
+        if ((i_report_valid[p] && i_report[p].two_step) || r1_answer[p]) begin
+          r1_sent_r[p] <= 1'b0;
+        end else if (i_view_grant[p]) begin
+          r1_sent_r[p] <= 1'b1;
+        end
         r2_valid_r[p] <= r1_go[p];
       end
     end
@@ -104,12 +118,12 @@ module bnt_tc_fu
       end
       if (r1_go[p]) begin
         r2_port_r[p] <= r1_port_r[p];
-        r2_key_r[p] <= i_view[p].key;
-        r2_ts_r[p] <= i_view[p].origin;
-        r2_interval_r[p] <= i_view[p].log_interval;
-        {r2_carry_r[p], r2_cf_lo_r[p]} <= {1'b0, i_view[p].fu_base[HALF_W-1:0]}
+        r2_key_r[p] <= i_view.key;
+        r2_ts_r[p] <= i_view.origin;
+        r2_interval_r[p] <= i_view.log_interval;
+        {r2_carry_r[p], r2_cf_lo_r[p]} <= {1'b0, i_view.fu_base[HALF_W-1:0]}
             + {1'b0, r1_rtime_r[p][HALF_W-1:0]};
-        r2_base_hi_r[p] <= i_view[p].fu_base[CF_W-1:HALF_W];
+        r2_base_hi_r[p] <= i_view.fu_base[CF_W-1:HALF_W];
         r2_rtime_hi_r[p] <= r1_rtime_r[p][CF_W-1:HALF_W];
       end
     end
@@ -224,7 +238,9 @@ module bnt_tc_fu
         (i_report_valid[p] && i_report[p].two_step) |-> !r1_valid_r[p] || r1_go[p] || r1_drop[p]);
     a_read_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        r1_go[p] |-> i_view[p].ready && i_view[p].origin_known && i_view[p].owned);
+        r1_go[p] |-> i_view.ready && i_view.origin_known && i_view.owned);
+    a_grant_requested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_view_grant[p] |-> o_view_req[p]);
     a_report_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_report_valid[p] |-> (i_report[p].port == port_e'(p)));

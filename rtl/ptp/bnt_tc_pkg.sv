@@ -18,6 +18,14 @@ package bnt_tc_pkg;
     logic [SEQ_W-1:0]     seq_id;
   } sync_key_t;
 
+  // Data parts of the context table and their writers: the ports' fill or end
+  // writes, then the fold and the generator take
+  localparam int BASE_W = 2 * CF_W;  // base, Follow_Up base
+  localparam int ORIGIN_W = $bits(ptp_ts_t) + $bits(sync_key_t);  // origin, Sync key
+  localparam int NUM_WR = NUM_EGRESS + 2;
+  localparam int WR_FOLD = NUM_EGRESS;
+  localparam int WR_GEN = NUM_EGRESS + 1;
+
   // Entry fields a Follow_Up request needs
   typedef struct packed {
     logic            owned;
