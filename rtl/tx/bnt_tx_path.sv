@@ -116,8 +116,20 @@ module bnt_tx_path
       .o_report_owed (o_report_owed)
   );
 
-  // The transparent clock answers one cycle later for the frame at the edit output.
-  assign o_patch_ctx = out_desc.ctx;
+  // The transparent clock answers a few cycles later for the frame at the edit output.
+  // The edit stage's descriptor has no reset, so entry 0 is shown until the first copy
+  // reaches the edit output, because an unknown context would hold the answers unknown.
+  logic desc_known_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_known_r <= 1'b0;
+    end else if (edit_valid && edit_word.sof) begin
+      desc_known_r <= 1'b1;
+    end
+  end
+
+  assign o_patch_ctx = (desc_known_r || (edit_valid && edit_word.sof)) ? out_desc.ctx : '0;
 
   assign out_fire = o_word_valid && i_word_ready;
 
