@@ -183,7 +183,8 @@ module bnt_tc_ctx
   fold_req_t [NUM_EGRESS-1:0] fp_r;
   logic [NUM_EGRESS-1:0] fp_wait;  // not yet read
   logic [NUM_EGRESS-1:0] fp_issued_r;
-  cf_t rd1_cf;  // fold data of the read and write stages
+  cf_t rd1_cf_r;  // Follow_Up cf of the fold being read
+  cf_t fold_cf;
   fold_req_t w_fold;
   ptp_ctx_t fold_ctx;  // entry of the next fold to read
   logic w_valid_r;
@@ -612,12 +613,12 @@ module bnt_tc_ctx
     if (rd1_valid_r && (rd1_kind_r == READ_FOLD)) begin
       w_port_r <= rd1_port_r;
       w_ctx_r <= rd1_ctx_r;
-      {w_base_cy_r, w_base_lo_r} <= {1'b0, rd_base[HALF_W-1:0]} + {1'b0, rd1_cf[HALF_W-1:0]};
-      {w_fu_cy_r, w_fu_lo_r} <= {1'b0, rd_fu_base[HALF_W-1:0]} + {1'b0, rd1_cf[HALF_W-1:0]};
-      w_base_hi_r <= rd_base[CF_W-1:HALF_W] + rd1_cf[CF_W-1:HALF_W];
-      w_base_hi_inc_r <= rd_base[CF_W-1:HALF_W] + rd1_cf[CF_W-1:HALF_W] + HALF_W'(1);
-      w_fu_hi_r <= rd_fu_base[CF_W-1:HALF_W] + rd1_cf[CF_W-1:HALF_W];
-      w_fu_hi_inc_r <= rd_fu_base[CF_W-1:HALF_W] + rd1_cf[CF_W-1:HALF_W] + HALF_W'(1);
+      {w_base_cy_r, w_base_lo_r} <= {1'b0, rd_base[HALF_W-1:0]} + {1'b0, rd1_cf_r[HALF_W-1:0]};
+      {w_fu_cy_r, w_fu_lo_r} <= {1'b0, rd_fu_base[HALF_W-1:0]} + {1'b0, rd1_cf_r[HALF_W-1:0]};
+      w_base_hi_r <= rd_base[CF_W-1:HALF_W] + rd1_cf_r[CF_W-1:HALF_W];
+      w_base_hi_inc_r <= rd_base[CF_W-1:HALF_W] + rd1_cf_r[CF_W-1:HALF_W] + HALF_W'(1);
+      w_fu_hi_r <= rd_fu_base[CF_W-1:HALF_W] + rd1_cf_r[CF_W-1:HALF_W];
+      w_fu_hi_inc_r <= rd_fu_base[CF_W-1:HALF_W] + rd1_cf_r[CF_W-1:HALF_W] + HALF_W'(1);
     end
     if (w_valid_r) begin
       fold_base_r <= fold_base;
@@ -626,18 +627,16 @@ module bnt_tc_ctx
 
   // fold of each stage, by port
   always_comb begin
-    rd1_cf   = '0;
     w_fold   = '0;
     fold_ctx = '0;
+    fold_cf  = '0;
     for (int p = 0; p < NUM_EGRESS; p++) begin
-      if (rd1_port_r == port_e'(p)) begin
-        rd1_cf = fp_r[p].cf;
-      end
       if (w_port_r == port_e'(p)) begin
         w_fold = fp_r[p];
       end
       if (fold_sel == port_e'(p)) begin
         fold_ctx = fp_r[p].ctx;
+        fold_cf  = fp_r[p].cf;
       end
     end
   end
@@ -792,6 +791,9 @@ module bnt_tc_ctx
   assign rd1_ready = rd1_ready_r && !drop_now(rd1_ctx_r, free_go, free_sel, i_fold_valid, i_fold);
 
   always_ff @(posedge i_clk) begin
+    if (fold_issue) begin
+      rd1_cf_r <= fold_cf;
+    end
     if (rd_en) begin
       rd1_kind_r <= rd_kind;
       rd1_port_r <= rd_port;
