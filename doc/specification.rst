@@ -1041,6 +1041,16 @@ cf = base + egress time. The entry is freed when the buffer frees the frame,
 or at once if the frame was not admitted, and it is handed out again only
 under the reuse rule below.
 
+- Forwarded event message: cf + (egress - ingress) + ingress link delay.
+- Own one-step Sync: originTimestamp is the egress time of day and cf its
+  sub-nanosecond part.
+- One-step Pdelay_Resp: cf + (egress - request ingress).
+
+PTP messages from each port are treated as coming from separate clocks. The
+node corrects an event message delivered to C up to the cycle in which it
+first presents it on ``m_axis``. The residence error target is given in
+`Targets`_.
+
 Context reuse
   An entry is never handed out again while a report against it can still
   arrive. The buffer can free a short frame before its copies have left the
@@ -1072,8 +1082,9 @@ Table storage and read ports
   Each entry has its control state in flops: allocation, ownership, the
   frame handle for the free, readiness, the frame end and its status, the
   owed reports, the operation, ingress port, messageType, header offset and
-  logMessageInterval. Its data are kept in a 1R1W register file of 32 words
-  behind the RAM wrapper, in two parts written at different times:
+  logMessageInterval. Its data are kept in two parts, written at different
+  times, each in a register file of 32 words with one read and one write
+  port behind the RAM wrapper:
 
   .. list-table::
      :header-rows: 1
@@ -1094,35 +1105,31 @@ Table storage and read ports
   per reader. A slot repeats every four core cycles: one slot each for the
   patch reads of A, B and C, and one for the transparent clock itself, which
   takes a waiting fold first and otherwise a waiting Follow_Up request. A
-  read gives the entry's control state as it was in its slot cycle and both
-  data parts two cycles later, so a patch read answers the context shown on
-  ``i_patch_ctx`` at most six cycles after it appears there, and the
-  transmit path keeps the patch word back until then.
+  read takes the entry's control state in its slot cycle and the data parts
+  a cycle later, and its answer is registered two cycles after the slot. A
+  patch answer stays until the next read of its port, so the context shown
+  on ``i_patch_ctx`` is answered at most six cycles after it appears there,
+  and the transmit path keeps the patch word back until then. An answer
+  counts as ready only while ``i_patch_ctx`` still shows the context it
+  was read for.
 
   Each part has one write port. The fill and end writes of each ingress
   port, the fold write and the generator take each wait in a register of
-  their own and are served in turn. The header record that takes an entry
+  their own. Each port serves the fold first, then the generator take, then
+  A, B and C. The fold and the generator take write both parts, so both
+  land in the same cycle. The header record that takes an entry
   clears its readiness, its frame end and its owed reports in the cycle of
   the take. An entry is made ready only in the cycle in which its base write
   lands, or at its frame end if its PTP header never came whole (a runt),
   when its operation stays ``PATCH_NONE``. Its frame end is marked known
   only when its origin write has landed. A fold makes the entry not ready
   in the cycle of its request, before its read. A read whose entry was not
-  ready in its slot cycle gives ``ready`` low to the patch stage, and a
+  ready in its slot cycle, or whose entry is freed or folded before its
+  answer is registered, gives ``ready`` low, and a
   Follow_Up request reads an entry only when it is ready and its frame end
   is known, so no reader sees a base or origin that a pending write is
   about to replace. The held slots keep their own flops, because their
   match compares every slot with each Follow_Up in one cycle.
-
-- Forwarded event message: cf + (egress - ingress) + ingress link delay.
-- Own one-step Sync: originTimestamp is the egress time of day and cf its
-  sub-nanosecond part.
-- One-step Pdelay_Resp: cf + (egress - request ingress).
-
-PTP messages from each port are treated as coming from separate clocks. The
-node corrects an event message delivered to C up to the cycle in which it
-first presents it on ``m_axis``. The residence error target is given in
-`Targets`_.
 
 Two-step Syncs
   A Sync with twoStepFlag from A, B or C is held. When its PTP header is
