@@ -1140,7 +1140,9 @@ the testbench runs cycle by cycle until holdover is entered.
 The grandmaster runs 17.5 ppm fast and the core clock 31 ppm slow, and
 it starts 3.7 ms ahead, so the first window steps. Each Sync reaches the
 node through a SLAVE path and a PASSIVE_SLAVE path (600 and 850 ns, both
-corrected in corr) with a seeded error of up to 4 ns each. Each gain set
+corrected in corr) with a seeded error of up to 4 ns each. With
+``+PATHS=3`` a second PASSIVE_SLAVE path of 1,100 ns joins, so the window
+combines three offsets. Each gain set
 runs from SERVO_EN through lock, holdover over 12 missed Syncs and 24 Syncs
 after it.
 
@@ -1163,7 +1165,7 @@ drift section.
      - Checks
    * - ``servo_unit_l7``, ``servo_unit_l4``, ``servo_unit_l0``
      - tb_servo
-     - logSyncInterval -7, -4 and 0, each with the reset gains
+     - logSyncInterval -7, -4 (three paths) and 0, each with the reset gains
        (KP 2^31, KI 2^28), the largest (2^32 - 1 for both) and the smallest
        run (KP 2^29, KI 2^25), through the time base model
    * - ``servo_time_base_l7``

@@ -175,6 +175,7 @@ START_SEC = 100
 STEADY_SYNCS = 16  # Syncs before holdover over which the steady error is taken
 LOCK_SLACK = 2  # Syncs by which the lock may differ near the 100 ns line
 STEADY_SLACK_NS = 1.0
+WEIGHT = {1: 1.0, 2: 0.5, 3: 21845.0 / 65536.0}  # of the combined offset
 
 
 class UnitRun:
@@ -185,6 +186,7 @@ class UnitRun:
             row[1], *(int(v) for v in row[2:9]))
         self.params = sm.ServoParams(kp, ki, threshold, window, holdover, nominal)
         self.node_ppm, self.gm_ppm = float(row[9]), float(row[10])
+        self.paths = int(row[13])
         self.rows = []
 
 
@@ -193,7 +195,7 @@ def read_unit(path):
     for row in csv.reader(path.read_text().splitlines()):
         if not row:
             continue
-        if row[0] == "config" and len(row) == 13:
+        if row[0] == "config" and len(row) == 14:
             runs.append(UnitRun(row))
         elif runs and row[0] in ("sample", "update", "step", "holdover", "addend", "skip",
                                  "status", "end"):
@@ -254,7 +256,7 @@ def run_unit(run):
             windows.setdefault(n, []).append((cycle, model_tod - gm_seen, float(row[7])))
             true_rtl[n] = true_rtl.get(n, tod_rtl - float(row[6]))
             true_model[n] = true_model.get(n, model_tod - float(row[6]))
-            if len(windows[n]) == 2:
+            if len(windows[n]) == run.paths:
                 if pending is not None:
                     print(f"SERVO_UNIT {run.name}: Sync {pending[2]} gave no update")
                     return False
@@ -263,7 +265,7 @@ def run_unit(run):
                 open_res = res_at(first_cycle)
                 k = sm.octave(interval)
                 offsets = [w[1] for w in windows[n]]
-                combined = sum(offsets) / len(offsets)
+                combined = sum(offsets) * WEIGHT[len(offsets)]
                 new_addend, step_ns = model.update(combined, False, k)
                 pending = (new_addend, step_ns, n)
                 history.append((n, combined, k, first_cycle, [w[2] for w in windows[n]]))

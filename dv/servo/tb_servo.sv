@@ -18,7 +18,8 @@ module tb_servo;
   localparam int HOLD_WAIT_CYCLES = (HOLD_US + 4) * 384;
   localparam longint SKIP_CHUNK = 64'd1 << 26;
   localparam logic [79:0] PARENT = 80'h0200_00FF_FE00_0A01_0001;
-  localparam int PATHS = 2;
+  localparam int MAX_PATHS = 3;
+  localparam real DELAY_NS[MAX_PATHS] = '{600.0, 850.0, 1100.0};
 
   // Gain sets: reset values, largest and smallest of the ranges run
   localparam int GAIN_SETS = 3;
@@ -184,6 +185,7 @@ module tb_servo;
   // SYNCS
   // ---------------------------------------------------------------------------
   int unsigned seed;
+  int paths;
   longint sync_index;
   logic [SEQ_W-1:0] seq;
 
@@ -199,15 +201,14 @@ module tb_servo;
   // Sync n through every path. The origin is whole ns; origin + corr is the grandmaster's
   // time at the ingress cycle plus a seeded error of up to noise_ns.
   task automatic send_sync(longint n, bit drop);
-    real delay[PATHS] = '{600.0, 850.0};
-    longint at[PATHS];
+    longint at[MAX_PATHS];
     longint origin;
     real seen;
     real error_ns;
-    for (int p = 0; p < PATHS; p++) at[p] = arrival(n, delay[p]);
+    for (int p = 0; p < paths; p++) at[p] = arrival(n, DELAY_NS[p]);
     if (at[0] - APPROACH_CYCLES > cycle) skip(at[0] - APPROACH_CYCLES - cycle);
     origin = START_SEC * 1_000_000_000 + n * interval_ns;
-    for (int p = 0; p < PATHS; p++) begin
+    for (int p = 0; p < paths; p++) begin
       while (cycle < at[p]) tick();
       error_ns = real'(int'($urandom(seed) % (2 * noise_ns * 1000 + 1)) - noise_ns * 1000) / 1000.0;
       seed = $urandom(seed);
@@ -252,9 +253,9 @@ module tb_servo;
     repeat (8) tick();
     cfg.servo_kp = KP_SET[set];
     cfg.servo_ki = KI_SET[set];
-    $fdisplay(fd, "config,%s,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%.9f,%.9f,%.6f,%0d", GAIN_NAME[set],
+    $fdisplay(fd, "config,%s,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%.9f,%.9f,%.6f,%0d,%0d", GAIN_NAME[set],
               cfg.servo_kp, cfg.servo_ki, cfg.step_threshold_ns, cfg.combine_window_us,
-              cfg.holdover_us, NOMINAL, interval_ns, node_ppm, gm_ppm, gm_zero_ns, cycle);
+              cfg.holdover_us, NOMINAL, interval_ns, node_ppm, gm_ppm, gm_zero_ns, cycle, paths);
     cfg.servo_en = 1'b1;
     tick();
   endtask
@@ -305,7 +306,8 @@ module tb_servo;
     sel.parent_port_id = PARENT;
     sel.state[0] = PS_SLAVE;
     sel.state[1] = PS_PASSIVE_SLAVE;
-    sel.state[2] = PS_MASTER;
+    if (!$value$plusargs("PATHS=%d", paths)) paths = 2;
+    sel.state[2] = (paths == 3) ? PS_PASSIVE_SLAVE : PS_MASTER;
     sample_valid = 1'b0;
     sample = '0;
     if (!$value$plusargs("LOG=%d", log_interval)) log_interval = -7;
