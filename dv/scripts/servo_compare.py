@@ -132,7 +132,8 @@ def compare(node, params, records):
         late.append((at_ps - window.members[-1].in_ps) / sm.CORE_PERIOD_PS)
         changes.append((at_ps, addend, step_ns, far_sub))
         if far is None and step_ns == 0.0:
-            proportional_end_ps = at_ps + (sm.proportional_ns(k) / (addend * sm.UNIT)
+            # on the cycle grid of the traces, as each span is counted in whole cycles
+            proportional_end_ps = at_ps + (np.ceil(sm.proportional_ns(k) / (addend * sm.UNIT))
                                            + PROPORTIONAL_END_CYCLES) * sm.CORE_PERIOD_PS
     if proportional_end_ps is not None:
         changes.append((proportional_end_ps, model.end_proportional(), 0.0, 0))
