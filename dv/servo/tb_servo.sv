@@ -21,7 +21,7 @@ module tb_servo;
   localparam int MAX_PATHS = 3;
   localparam real DELAY_NS[MAX_PATHS] = '{600.0, 850.0, 1100.0};
 
-  // Gain sets: reset values, largest and smallest of the ranges run
+  // Gain sets: the reset values, the largest and the smallest run
   localparam int GAIN_SETS = 3;
   localparam logic [31:0] KP_SET[GAIN_SETS] = '{32'h8000_0000, 32'hFFFF_FFFF, 32'h2000_0000};
   localparam logic [31:0] KI_SET[GAIN_SETS] = '{32'h1000_0000, 32'hFFFF_FFFF, 32'h0200_0000};
@@ -186,7 +186,6 @@ module tb_servo;
   // ---------------------------------------------------------------------------
   int unsigned seed;
   int paths;
-  longint sync_index;
   logic [SEQ_W-1:0] seq;
 
   // Cycle at which the grandmaster's Sync n arrives through a path of the given delay
