@@ -1152,7 +1152,8 @@ errors. It takes only the cycle of each update, step and holdover from the
 run, and its own offsets, windows, intervals, steps and addends for the
 rest. It checks the time of day at every Sync against the model within
 2 ns, the Sync at which LOCK is set within 2 Syncs of the model's, the rms
-error over the 16 Syncs before holdover within 1 ns of the model's, and
+error over the last 16 Syncs before holdover (leaving out the first 4 of
+the run) within 1 ns of the model's, and
 the drift over holdover against the bound of the specification's Holdover
 drift section.
 
@@ -1171,8 +1172,10 @@ drift section.
    * - ``servo_time_base_l7``
      - tb_servo
      - logSyncInterval -7 with the largest gains through the time base RTL
-       cycle by cycle, 12 Syncs to lock, holdover over 2 missed Syncs and
-       4 after it, with the same checks
+       cycle by cycle, 12 Syncs to lock, holdover over 4 missed Syncs and
+       4 Syncs after it, with the same checks. HOLDOVER_TIME is two
+       intervals here, so the proportional term of the last update ends by
+       the residence counter before holdover
 
 On the servo of the main branch before the gains were applied per Sync,
 ``servo_unit_l7`` locks with none of the three gain sets and steps where

@@ -174,6 +174,7 @@ def compare(node, params, records):
 # ---------------------------------------------------------------------------
 START_SEC = 100
 STEADY_SYNCS = 16  # Syncs before holdover over which the steady error is taken
+SETTLE_SYNCS = 4  # first Syncs of a run, never in the steady error
 LOCK_SLACK = 2  # Syncs by which the lock may differ near the 100 ns line
 STEADY_SLACK_NS = 1.0
 WEIGHT = {1: 1.0, 2: 0.5, 3: 21845.0 / 65536.0}  # of the combined offset
@@ -242,8 +243,16 @@ def run_unit(run):
         seg_tod, seg_res = tod_at(cycle) + step_ns, res_at(cycle)
         seg_cycle, addend = cycle, new_addend
 
+    pending_k = sm.LOG_MAX
+    proportional_end = None  # cycle at which the model's proportional term ends
     for row in run.rows:
         kind = row[0]
+        at = int(row[3]) if kind == "sample" else int(row[1]) if kind != "status" else None
+        if proportional_end is not None and at is not None and at > proportional_end:
+            move(proportional_end, model.end_proportional())
+            proportional_end = None
+        if kind in ("update", "step", "holdover"):
+            proportional_end = None
         if kind == "sample":
             n, path, cycle = int(row[1]), int(row[2]), int(row[3])
             tod_rtl = (int(row[4]) - START_SEC) * 1e9 + int(row[5]) / SUB_PER_NS
@@ -270,6 +279,7 @@ def run_unit(run):
                 new_addend, step_ns = model.update(combined, False, k)
                 pending = (new_addend, step_ns, n)
                 history.append((n, combined, k, first_cycle, [w[2] for w in windows[n]]))
+                pending_k = k
                 m = abs(combined)
                 if m > params.step_threshold_ns:
                     lock_count, locked = 0, False
@@ -291,6 +301,9 @@ def run_unit(run):
                 return False
             move(cycle, new_addend, step_ns)
             pending = None
+            if kind == "update":
+                proportional_end = cycle + int(np.ceil(sm.proportional_ns(pending_k)
+                                                       / (addend * sm.UNIT))) + PROPORTIONAL_END_CYCLES
         elif kind == "holdover":
             holdover_cycle = int(row[1])
             move(holdover_cycle, model.holdover())
@@ -317,7 +330,8 @@ def run_unit(run):
     if holdover_cycle is None:
         print(f"SERVO_UNIT {run.name}: no holdover")
         return False
-    before = [n for n in syncs if windows[n][0][0] < holdover_cycle][-STEADY_SYNCS:]
+    before = [n for n in syncs[SETTLE_SYNCS:] if windows[n][0][0] < holdover_cycle]
+    before = before[-STEADY_SYNCS:]
     after = [n for n in syncs if windows[n][0][0] > holdover_cycle]
     rms = lambda table: float(np.sqrt(np.mean([table[n] ** 2 for n in before])))
     print(f"SERVO_UNIT {run.name}: steady error over {len(before)} Syncs before holdover, rms "

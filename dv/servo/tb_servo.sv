@@ -15,7 +15,6 @@ module tb_servo;
   localparam int APPROACH_CYCLES = 16;  // run before a Sync
   localparam int SETTLE_CYCLES = 700;  // run after a Sync's last sample
   localparam int HOLD_US = 40;  // HOLDOVER_TIME, counted in simulated cycles only
-  localparam int HOLD_WAIT_CYCLES = (HOLD_US + 4) * 384;
   localparam longint SKIP_CHUNK = 64'd1 << 26;
   localparam logic [79:0] PARENT = 80'h0200_00FF_FE00_0A01_0001;
   localparam int MAX_PATHS = 3;
@@ -274,8 +273,8 @@ module tb_servo;
     else $display("SERVO %s: LOCK after %0d Syncs", GAIN_NAME[set], lock_at + 1);
 
     // holdover: the servo's timer runs on simulated cycles
-    for (int c = 0; c < HOLD_WAIT_CYCLES && !holdover; c++) tick();
-    if (!holdover) $error("SERVO %s: no holdover after %0d us", GAIN_NAME[set], HOLD_US);
+    for (longint c = 0; c < (longint'(cfg.holdover_us) + 4) * 384 && !holdover; c++) tick();
+    if (!holdover) $error("SERVO %s: no holdover after %0d us", GAIN_NAME[set], cfg.holdover_us);
     repeat (8) tick();
     for (longint n = first + lock_syncs; n < first + lock_syncs + hold_syncs; n++)
       send_sync(n, 1'b1);
@@ -309,17 +308,20 @@ module tb_servo;
     sel.state[2] = (paths == 3) ? PS_PASSIVE_SLAVE : PS_MASTER;
     sample_valid = 1'b0;
     sample = '0;
-    if (!$value$plusargs("LOG=%d", log_interval)) log_interval = -7;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("NOISE_NS=%d", noise_ns)) noise_ns = 4;
     if (!$value$plusargs("SET=%d", first_set)) first_set = 0;
     if (!$value$plusargs("SETS=%d", sets)) sets = GAIN_SETS - first_set;
     if (!$value$plusargs("SYNCS=%d", syncs)) syncs = 0;
     use_rtl = $test$plusargs("TIME_BASE");
-    if (!$value$plusargs("out_dir=%s", path)) path = ".";
-    fd = $fopen({path, "/servo_unit.csv"}, "w");
+    if (!$value$plusargs("LOG=%d", log_interval)) log_interval = -7;
     interval_ns = (log_interval >= 0) ? 64'd1_000_000_000 << log_interval
         : 64'd1_000_000_000 >> (-log_interval);
+
+    // Without skips the holdover timer sees every cycle, so it must outlast a Sync interval
+    if (use_rtl) cfg.holdover_us = 24'(2 * interval_ns / 1000);
+    if (!$value$plusargs("out_dir=%s", path)) path = ".";
+    fd = $fopen({path, "/servo_unit.csv"}, "w");
     node_ppm = -31.0;
     gm_ppm = 17.5;
     period_ps = CORE_PS / (1.0 + node_ppm * 1.0e-6);
@@ -335,7 +337,7 @@ module tb_servo;
       seq = 16'd100;
       gm_zero_ns = 3_700_000.0 + 1234.5 * real'(set);
       show_now();
-      if (syncs > 0) run_set(set, syncs, 2, 4);
+      if (syncs > 0) run_set(set, syncs, 4, 4);
       else run_set(set, LOCK_SYNCS[set], HOLD_SYNCS, AFTER_SYNCS);
     end
     $fclose(fd);
