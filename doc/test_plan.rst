@@ -1162,7 +1162,9 @@ the testbench runs cycle by cycle until holdover is entered.
 The grandmaster runs 17.5 ppm fast and the core clock 31 ppm slow, and
 it starts 3.7 ms ahead, so the first window steps. Each Sync reaches the
 node through a SLAVE path and a PASSIVE_SLAVE path (600 and 850 ns, both
-corrected in corr) with a seeded error of up to 4 ns each. Each gain set
+corrected in corr) with a seeded error of up to 4 ns each. With
+``+PATHS=3`` a second PASSIVE_SLAVE path of 1,100 ns joins, so the window
+combines three offsets. Each gain set
 runs from SERVO_EN through lock, holdover over 12 missed Syncs and 24 Syncs
 after it.
 
@@ -1172,7 +1174,8 @@ errors. It takes only the cycle of each update, step and holdover from the
 run, and its own offsets, windows, intervals, steps and addends for the
 rest. It checks the time of day at every Sync against the model within
 2 ns, the Sync at which LOCK is set within 2 Syncs of the model's, the rms
-error over the 16 Syncs before holdover within 1 ns of the model's, and
+error over the last 16 Syncs before holdover (leaving out the first 4 of
+the run) within 1 ns of the model's, and
 the drift over holdover against the bound of the specification's Holdover
 drift section.
 
@@ -1185,14 +1188,16 @@ drift section.
      - Checks
    * - ``servo_unit_l7``, ``servo_unit_l4``, ``servo_unit_l0``
      - tb_servo
-     - logSyncInterval -7, -4 and 0, each with the reset gains
+     - logSyncInterval -7, -4 (three paths) and 0, each with the reset gains
        (KP 2^31, KI 2^28), the largest (2^32 - 1 for both) and the smallest
        run (KP 2^29, KI 2^25), through the time base model
    * - ``servo_time_base_l7``
      - tb_servo
      - logSyncInterval -7 with the largest gains through the time base RTL
-       cycle by cycle, 12 Syncs to lock, holdover over 2 missed Syncs and
-       4 after it, with the same checks
+       cycle by cycle, 12 Syncs to lock, holdover over 4 missed Syncs and
+       4 Syncs after it, with the same checks. HOLDOVER_TIME is two
+       intervals here, so the proportional term of the last update ends by
+       the residence counter before holdover
 
 On the servo of the main branch before the gains were applied per Sync,
 ``servo_unit_l7`` locks with none of the three gain sets and steps where

@@ -132,7 +132,8 @@ def compare(node, params, records):
         late.append((at_ps - window.members[-1].in_ps) / sm.CORE_PERIOD_PS)
         changes.append((at_ps, addend, step_ns, far_sub))
         if far is None and step_ns == 0.0:
-            proportional_end_ps = at_ps + (sm.proportional_ns(k) / (addend * sm.UNIT)
+            # on the cycle grid of the traces, as each span is counted in whole cycles
+            proportional_end_ps = at_ps + (np.ceil(sm.proportional_ns(k) / (addend * sm.UNIT))
                                            + PROPORTIONAL_END_CYCLES) * sm.CORE_PERIOD_PS
     if proportional_end_ps is not None:
         changes.append((proportional_end_ps, model.end_proportional(), 0.0, 0))
@@ -173,8 +174,10 @@ def compare(node, params, records):
 # ---------------------------------------------------------------------------
 START_SEC = 100
 STEADY_SYNCS = 16  # Syncs before holdover over which the steady error is taken
+SETTLE_SYNCS = 4  # first Syncs of a run, never in the steady error
 LOCK_SLACK = 2  # Syncs by which the lock may differ near the 100 ns line
 STEADY_SLACK_NS = 1.0
+WEIGHT = {1: 1.0, 2: 0.5, 3: 21845.0 / 65536.0}  # of the combined offset
 
 
 class UnitRun:
@@ -185,6 +188,7 @@ class UnitRun:
             row[1], *(int(v) for v in row[2:9]))
         self.params = sm.ServoParams(kp, ki, threshold, window, holdover, nominal)
         self.node_ppm, self.gm_ppm = float(row[9]), float(row[10])
+        self.paths = int(row[13])
         self.rows = []
 
 
@@ -193,7 +197,7 @@ def read_unit(path):
     for row in csv.reader(path.read_text().splitlines()):
         if not row:
             continue
-        if row[0] == "config" and len(row) == 13:
+        if row[0] == "config" and len(row) == 14:
             runs.append(UnitRun(row))
         elif runs and row[0] in ("sample", "update", "step", "holdover", "addend", "skip",
                                  "status", "end"):
@@ -239,8 +243,16 @@ def run_unit(run):
         seg_tod, seg_res = tod_at(cycle) + step_ns, res_at(cycle)
         seg_cycle, addend = cycle, new_addend
 
+    pending_k = sm.LOG_MAX
+    proportional_end = None  # cycle at which the model's proportional term ends
     for row in run.rows:
         kind = row[0]
+        at = int(row[3]) if kind == "sample" else int(row[1]) if kind != "status" else None
+        if proportional_end is not None and at is not None and at > proportional_end:
+            move(proportional_end, model.end_proportional())
+            proportional_end = None
+        if kind in ("update", "step", "holdover"):
+            proportional_end = None
         if kind == "sample":
             n, path, cycle = int(row[1]), int(row[2]), int(row[3])
             tod_rtl = (int(row[4]) - START_SEC) * 1e9 + int(row[5]) / SUB_PER_NS
@@ -254,7 +266,7 @@ def run_unit(run):
             windows.setdefault(n, []).append((cycle, model_tod - gm_seen, float(row[7])))
             true_rtl[n] = true_rtl.get(n, tod_rtl - float(row[6]))
             true_model[n] = true_model.get(n, model_tod - float(row[6]))
-            if len(windows[n]) == 2:
+            if len(windows[n]) == run.paths:
                 if pending is not None:
                     print(f"SERVO_UNIT {run.name}: Sync {pending[2]} gave no update")
                     return False
@@ -263,10 +275,11 @@ def run_unit(run):
                 open_res = res_at(first_cycle)
                 k = sm.octave(interval)
                 offsets = [w[1] for w in windows[n]]
-                combined = sum(offsets) / len(offsets)
+                combined = sum(offsets) * WEIGHT[len(offsets)]
                 new_addend, step_ns = model.update(combined, False, k)
                 pending = (new_addend, step_ns, n)
                 history.append((n, combined, k, first_cycle, [w[2] for w in windows[n]]))
+                pending_k = k
                 m = abs(combined)
                 if m > params.step_threshold_ns:
                     lock_count, locked = 0, False
@@ -288,6 +301,9 @@ def run_unit(run):
                 return False
             move(cycle, new_addend, step_ns)
             pending = None
+            if kind == "update":
+                proportional_end = cycle + int(np.ceil(sm.proportional_ns(pending_k)
+                                                       / (addend * sm.UNIT))) + PROPORTIONAL_END_CYCLES
         elif kind == "holdover":
             holdover_cycle = int(row[1])
             move(holdover_cycle, model.holdover())
@@ -314,7 +330,8 @@ def run_unit(run):
     if holdover_cycle is None:
         print(f"SERVO_UNIT {run.name}: no holdover")
         return False
-    before = [n for n in syncs if windows[n][0][0] < holdover_cycle][-STEADY_SYNCS:]
+    before = [n for n in syncs[SETTLE_SYNCS:] if windows[n][0][0] < holdover_cycle]
+    before = before[-STEADY_SYNCS:]
     after = [n for n in syncs if windows[n][0][0] > holdover_cycle]
     rms = lambda table: float(np.sqrt(np.mean([table[n] ** 2 for n in before])))
     print(f"SERVO_UNIT {run.name}: steady error over {len(before)} Syncs before holdover, rms "

@@ -15,12 +15,12 @@ module tb_servo;
   localparam int APPROACH_CYCLES = 16;  // run before a Sync
   localparam int SETTLE_CYCLES = 700;  // run after a Sync's last sample
   localparam int HOLD_US = 40;  // HOLDOVER_TIME, counted in simulated cycles only
-  localparam int HOLD_WAIT_CYCLES = (HOLD_US + 4) * 384;
   localparam longint SKIP_CHUNK = 64'd1 << 26;
   localparam logic [79:0] PARENT = 80'h0200_00FF_FE00_0A01_0001;
-  localparam int PATHS = 2;
+  localparam int MAX_PATHS = 3;
+  localparam real DELAY_NS[MAX_PATHS] = '{600.0, 850.0, 1100.0};
 
-  // Gain sets: reset values, largest and smallest of the ranges run
+  // Gain sets: the reset values, the largest and the smallest run
   localparam int GAIN_SETS = 3;
   localparam logic [31:0] KP_SET[GAIN_SETS] = '{32'h8000_0000, 32'hFFFF_FFFF, 32'h2000_0000};
   localparam logic [31:0] KI_SET[GAIN_SETS] = '{32'h1000_0000, 32'hFFFF_FFFF, 32'h0200_0000};
@@ -184,7 +184,7 @@ module tb_servo;
   // SYNCS
   // ---------------------------------------------------------------------------
   int unsigned seed;
-  longint sync_index;
+  int paths;
   logic [SEQ_W-1:0] seq;
 
   // Cycle at which the grandmaster's Sync n arrives through a path of the given delay
@@ -199,15 +199,14 @@ module tb_servo;
   // Sync n through every path. The origin is whole ns; origin + corr is the grandmaster's
   // time at the ingress cycle plus a seeded error of up to noise_ns.
   task automatic send_sync(longint n, bit drop);
-    real delay[PATHS] = '{600.0, 850.0};
-    longint at[PATHS];
+    longint at[MAX_PATHS];
     longint origin;
     real seen;
     real error_ns;
-    for (int p = 0; p < PATHS; p++) at[p] = arrival(n, delay[p]);
+    for (int p = 0; p < paths; p++) at[p] = arrival(n, DELAY_NS[p]);
     if (at[0] - APPROACH_CYCLES > cycle) skip(at[0] - APPROACH_CYCLES - cycle);
     origin = START_SEC * 1_000_000_000 + n * interval_ns;
-    for (int p = 0; p < PATHS; p++) begin
+    for (int p = 0; p < paths; p++) begin
       while (cycle < at[p]) tick();
       error_ns = real'(int'($urandom(seed) % (2 * noise_ns * 1000 + 1)) - noise_ns * 1000) / 1000.0;
       seed = $urandom(seed);
@@ -252,9 +251,9 @@ module tb_servo;
     repeat (8) tick();
     cfg.servo_kp = KP_SET[set];
     cfg.servo_ki = KI_SET[set];
-    $fdisplay(fd, "config,%s,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%.9f,%.9f,%.6f,%0d", GAIN_NAME[set],
+    $fdisplay(fd, "config,%s,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%.9f,%.9f,%.6f,%0d,%0d", GAIN_NAME[set],
               cfg.servo_kp, cfg.servo_ki, cfg.step_threshold_ns, cfg.combine_window_us,
-              cfg.holdover_us, NOMINAL, interval_ns, node_ppm, gm_ppm, gm_zero_ns, cycle);
+              cfg.holdover_us, NOMINAL, interval_ns, node_ppm, gm_ppm, gm_zero_ns, cycle, paths);
     cfg.servo_en = 1'b1;
     tick();
   endtask
@@ -274,8 +273,8 @@ module tb_servo;
     else $display("SERVO %s: LOCK after %0d Syncs", GAIN_NAME[set], lock_at + 1);
 
     // holdover: the servo's timer runs on simulated cycles
-    for (int c = 0; c < HOLD_WAIT_CYCLES && !holdover; c++) tick();
-    if (!holdover) $error("SERVO %s: no holdover after %0d us", GAIN_NAME[set], HOLD_US);
+    for (longint c = 0; c < (longint'(cfg.holdover_us) + 4) * 384 && !holdover; c++) tick();
+    if (!holdover) $error("SERVO %s: no holdover after %0d us", GAIN_NAME[set], cfg.holdover_us);
     repeat (8) tick();
     for (longint n = first + lock_syncs; n < first + lock_syncs + hold_syncs; n++)
       send_sync(n, 1'b1);
@@ -305,20 +304,24 @@ module tb_servo;
     sel.parent_port_id = PARENT;
     sel.state[0] = PS_SLAVE;
     sel.state[1] = PS_PASSIVE_SLAVE;
-    sel.state[2] = PS_MASTER;
+    if (!$value$plusargs("PATHS=%d", paths)) paths = 2;
+    sel.state[2] = (paths == 3) ? PS_PASSIVE_SLAVE : PS_MASTER;
     sample_valid = 1'b0;
     sample = '0;
-    if (!$value$plusargs("LOG=%d", log_interval)) log_interval = -7;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("NOISE_NS=%d", noise_ns)) noise_ns = 4;
     if (!$value$plusargs("SET=%d", first_set)) first_set = 0;
     if (!$value$plusargs("SETS=%d", sets)) sets = GAIN_SETS - first_set;
     if (!$value$plusargs("SYNCS=%d", syncs)) syncs = 0;
     use_rtl = $test$plusargs("TIME_BASE");
-    if (!$value$plusargs("out_dir=%s", path)) path = ".";
-    fd = $fopen({path, "/servo_unit.csv"}, "w");
+    if (!$value$plusargs("LOG=%d", log_interval)) log_interval = -7;
     interval_ns = (log_interval >= 0) ? 64'd1_000_000_000 << log_interval
         : 64'd1_000_000_000 >> (-log_interval);
+
+    // Without skips the holdover timer sees every cycle, so it must outlast a Sync interval
+    if (use_rtl) cfg.holdover_us = 24'(2 * interval_ns / 1000);
+    if (!$value$plusargs("out_dir=%s", path)) path = ".";
+    fd = $fopen({path, "/servo_unit.csv"}, "w");
     node_ppm = -31.0;
     gm_ppm = 17.5;
     period_ps = CORE_PS / (1.0 + node_ppm * 1.0e-6);
@@ -334,7 +337,7 @@ module tb_servo;
       seq = 16'd100;
       gm_zero_ns = 3_700_000.0 + 1234.5 * real'(set);
       show_now();
-      if (syncs > 0) run_set(set, syncs, 2, 4);
+      if (syncs > 0) run_set(set, syncs, 4, 4);
       else run_set(set, LOCK_SYNCS[set], HOLD_SYNCS, AFTER_SYNCS);
     end
     $fclose(fd);
