@@ -68,6 +68,10 @@ module bnt_egress_queue
   logic                                   low_any;
   logic                                   ptp_any;
   logic                                   last_ptp_r;  // last copy started was a PTP copy
+  handle_t                                sel_head;
+  logic      [    QCNT_W-1:0]             sel_cnt;
+  handle_t                                app_tail;
+  logic      [    QCNT_W-1:0]             app_cnt;
   logic                                   any_queued;
   logic                                   deq_fire;
   logic                                   deq_wait_r;  // descriptor read in flight
@@ -175,21 +179,43 @@ module bnt_egress_queue
       if (deq_fire) begin
         deq_drop_r  <= i_flush;
         deq_queue_r <= sel;
-        qcnt_r[sel] <= qcnt_r[sel] - 1'b1;
       end
       if (deq_fire && !i_flush) begin
         last_ptp_r <= sel >= QUEUE_W'(PTP_QUEUE);
       end
-      if (deq_wait_r) begin
-        qhead_r[deq_queue_r] <= next_rdata;
-      end
 
-      if (i_app_valid) begin
-        qtail_r[i_app_queue] <= i_app_desc.handle;
-        qcnt_r[i_app_queue]  <= qcnt_r[i_app_queue] + 1'b1;
-        if (qcnt_r[i_app_queue] == '0) begin
-          qhead_r[i_app_queue] <= i_app_desc.handle;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (deq_fire && (sel == QUEUE_W'(q))) begin
+          qcnt_r[q] <= sel_cnt - 1'b1;
         end
+        if (deq_wait_r && (deq_queue_r == QUEUE_W'(q))) begin
+          qhead_r[q] <= next_rdata;
+        end
+        if (i_app_valid && (i_app_queue == QUEUE_W'(q))) begin
+          qtail_r[q] <= i_app_desc.handle;
+          qcnt_r[q]  <= app_cnt + 1'b1;
+          if (app_cnt == '0) begin
+            qhead_r[q] <= i_app_desc.handle;
+          end
+        end
+      end
+    end
+  end
+
+  // Queue lookups by compare, since 18 queues leave unused codes of the index
+  always_comb begin
+    sel_head = '0;
+    sel_cnt  = '0;
+    app_tail = '0;
+    app_cnt  = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (sel == QUEUE_W'(q)) begin
+        sel_head = qhead_r[q];
+        sel_cnt  = qcnt_r[q];
+      end
+      if (i_app_queue == QUEUE_W'(q)) begin
+        app_tail = qtail_r[q];
+        app_cnt  = qcnt_r[q];
       end
     end
   end
@@ -198,10 +224,10 @@ module bnt_egress_queue
   always_comb begin
     desc_en   = deq_fire || i_app_valid;
     desc_we   = !deq_fire;
-    desc_addr = deq_fire ? qhead_r[sel] : i_app_desc.handle;
-    next_en   = deq_fire || (i_app_valid && (qcnt_r[i_app_queue] != '0));
+    desc_addr = deq_fire ? sel_head : i_app_desc.handle;
+    next_en   = deq_fire || (i_app_valid && (app_cnt != '0));
     next_we   = !deq_fire;
-    next_addr = deq_fire ? qhead_r[sel] : qtail_r[i_app_queue];
+    next_addr = deq_fire ? sel_head : app_tail;
   end
 
   bnt_ram_sp #(
@@ -383,7 +409,7 @@ module bnt_egress_queue
   // ---------------------------------------------------------------------------
   always_comb begin
     o_ref_dec         = finish || (deq_fire && i_flush);
-    o_ref_dec_handle  = finish ? desc_r.handle : qhead_r[sel];
+    o_ref_dec_handle  = finish ? desc_r.handle : sel_head;
     o_deq             = deq_fire;
     o_deq_queue       = sel;
     o_flush_drop      = deq_fire && i_flush;
@@ -477,7 +503,7 @@ module bnt_egress_queue
 
   a_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_app_valid |-> qcnt_r[i_app_queue] < QCNT_W'(NUM_CELLS))
+    i_app_valid |-> (i_app_queue < QUEUE_W'(NUM_QUEUES)) && (app_cnt < QCNT_W'(NUM_CELLS)))
   else $error("port %0d queue overflow", PORT);
 
   // every frame has at most one copy queued per port
@@ -488,7 +514,7 @@ module bnt_egress_queue
       queued_r <= '0;
     end else begin
       if (deq_fire) begin
-        queued_r[qhead_r[sel]] <= 1'b0;
+        queued_r[sel_head] <= 1'b0;
       end
       if (i_app_valid) begin
         queued_r[i_app_desc.handle] <= 1'b1;
