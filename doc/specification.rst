@@ -1799,7 +1799,8 @@ priority 7 of a slow port. The first frame of a round is requested at its
 start and goes to A and B. Every later frame is requested only when the
 previous one has been taken by the generator and is no longer open in the
 generator, and when neither egress A nor egress B holds a copy of an own
-supervision frame. It then goes to A and B.
+supervision frame. It goes to A and B as well, unless a port stays held (see
+below).
 
 - The generator keeps a supervision frame open from the cycle it takes the
   request until ``SUP_SETTLE_CYCLES`` (128) core cycles after its end
@@ -1816,20 +1817,22 @@ at 10 Mb/s. A port that is down or disabled gets no copy and does not slow
 the round. A reservation later than the settle time lets the round run one
 frame ahead, which the pacing then takes up again. The first frame of a
 round that was waiting for the previous round can follow that round's last
-frame without waiting.
+frame without waiting. Interlink frames of PCP 7 share the local queue of
+priority 7 with supervision frames, so under their load each supervision
+frame waits behind them and a round can outlast its LifeCheck interval. The
+next round then waits as described above.
 
 A port that still holds a copy is waited for at most 2^16, 2^19 or 2^22
 core cycles (about 0.17, 1.4 or 11 ms) at 1000, 100 or 10 Mb/s, which is
 about ten maximum frames, at the speed of the held port (of the slower one
 when both hold a copy). The wait runs from the moment the next frame could
-otherwise be requested. When the
-other port holds none by then, the next frame goes to the other port alone,
-and so do the later frames until the held port lets go of its copy. These
-frames are not sent on the held port, so a congested or stuck port does not
-stop the supervision of the other path. When both ports still hold a copy at
-the end of the wait, the frame goes to both, and the wait starts again for
-the frame after it. SUP_SENT counts every frame taken by the generator,
-whatever its ports.
+otherwise be requested. When the other port holds none by then, the next
+frame goes to the other port alone, and so do the later frames until the
+held port lets go of its copy. These frames are not sent on the held port,
+so a congested or stuck port does not stop the supervision of the other
+path. When both ports still hold a copy at the end of the wait, the frame
+goes to both, and the wait starts again for the frame after it. SUP_SENT
+counts every frame taken by the generator, whatever its ports.
 
 Each frame carries the 20 body bytes below after EtherType 0x88FB, then zero
 padding. SupSequenceNumber is a 16-bit counter that starts at 0 after a core
