@@ -700,29 +700,39 @@ module bnt_cell_alloc
   // CELL OWNERSHIP
   // ---------------------------------------------------------------------------
   // A shadow of every cell: in use from its pop until its frame is spliced back, and
-  // owned by the frame it joined.
-  logic    [CELLS-1:0] in_use_r;
-  logic    [CELLS-1:0] owned_r;
-  handle_t [CELLS-1:0] owner_r;
-  logic    [ FREE_W:0] spliced_cells;
-  logic    [ FREE_W:0] owned_count;
-  logic    [ FREE_W:0] spare_count;
-  logic                owner_lost;
-  logic                ref_wrap;
+  // owned by the frame it joined. The totals are kept as running counts, so only a
+  // splice walks the cells.
+  logic    [CELLS-1:0]              in_use_r;
+  logic    [CELLS-1:0]              owned_r;
+  handle_t [CELLS-1:0]              owner_r;
+  logic    [CELLS-1:0][NCELL_W-1:0] frame_cells_r;  // cells owned, by head cell
+  logic    [ FREE_W:0]              in_use_total_r;
+  logic    [ FREE_W:0]              owned_total_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_use_r <= '0;
-      owned_r  <= '0;
-      owner_r  <= '0;
+      in_use_r       <= '0;
+      owned_r        <= '0;
+      owner_r        <= '0;
+      frame_cells_r  <= '0;
+      in_use_total_r <= '0;
+      owned_total_r  <= '0;
     end else begin
       if (do_pop) begin
         in_use_r[pop_cell] <= 1'b1;
+        in_use_total_r     <= in_use_total_r + 1'b1;
       end
       for (int w = 0; w < NUM_INGRESS; w++) begin
         if (take[w]) begin
           owned_r[cell_now[w]] <= 1'b1;
-          owner_r[cell_now[w]] <= i_wr_word[w].sof ? spare_r[w] : head_r[w];
+          owned_total_r        <= owned_total_r + 1'b1;
+          if (i_wr_word[w].sof) begin
+            owner_r[cell_now[w]]      <= spare_r[w];
+            frame_cells_r[spare_r[w]] <= NCELL_W'(1);
+          end else begin
+            owner_r[cell_now[w]]     <= head_r[w];
+            frame_cells_r[head_r[w]] <= frame_cells_r[head_r[w]] + 1'b1;
+          end
         end
       end
       if (do_splice) begin
@@ -732,23 +742,10 @@ module bnt_cell_alloc
             owned_r[c]  <= 1'b0;
           end
         end
+        frame_cells_r[free_handle_r] <= '0;
+        in_use_total_r <= in_use_total_r - (FREE_W + 1)'(splice_cells_r);
+        owned_total_r <= owned_total_r - (FREE_W + 1)'(splice_cells_r);
       end
-    end
-  end
-
-  always_comb begin
-    spliced_cells = '0;
-    owned_count   = '0;
-    spare_count   = '0;
-    owner_lost    = 1'b0;
-    ref_wrap      = 1'b0;
-    for (int c = 0; c < CELLS; c++) begin
-      spliced_cells += (FREE_W + 1)'(owned_r[c] && (owner_r[c] == free_handle_r));
-      owned_count += (FREE_W + 1)'(owned_r[c]);
-      spare_count += (FREE_W + 1)'(in_use_r[c] && !owned_r[c]);
-      owner_lost |= owned_r[c] && !alloc_r[owner_r[c]]
-          && !((free_state_r != FREE_IDLE) && (owner_r[c] == free_handle_r));
-      ref_wrap |= refcnt_r[c] > REF_W'(NUM_EGRESS + 1);
     end
   end
 
@@ -757,6 +754,11 @@ module bnt_cell_alloc
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take[w] |-> in_use_r[cell_now[w]] && !owned_r[cell_now[w]])
     else $error("writer %0d took cell %0d, which is free or in a frame", w, cell_now[w]);
+
+    a_take_held_frame :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take[w] && !i_wr_word[w].sof |-> alloc_r[head_r[w]])
+    else $error("writer %0d added a cell to frame %0d, which is not held", w, head_r[w]);
   end
 
   // no cell is given to two frames
@@ -772,22 +774,23 @@ module bnt_cell_alloc
 
   a_splice_whole_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    do_splice |-> spliced_cells == (FREE_W + 1)'(splice_cells_r))
+    do_splice |-> frame_cells_r[free_handle_r] == splice_cells_r)
   else
-    $error("frame %0d spliced %0d cells, owns %0d", free_handle_r, splice_cells_r, spliced_cells);
+    $error(
+        "frame %0d spliced %0d cells, owns %0d",
+        free_handle_r,
+        splice_cells_r,
+        frame_cells_r[free_handle_r]
+    );
 
-  // reference counts stay within the writer and one copy per egress port
-  a_ref_no_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ref_wrap)
-  else $error("reference count past its bound");
+  // Reference counts never wrap: a_ref_underflow and a_ref_overflow above.
 
-  // no cell leaks: every used cell is a spare or belongs to a held frame or the one being freed
+  // no cell leaks: every cell in use is a spare or belongs to a frame not yet spliced
   a_no_leak :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !owner_lost && (owned_count == (FREE_W + 1)'(alloc_count_r))
-    && (spare_count == (FREE_W + 1)'(spare_total)))
-  else
-    $error("cell leak: %0d owned, %0d spare, %0d orphaned", owned_count, spare_count, owner_lost);
+    (owned_total_r == (FREE_W + 1)'(alloc_count_r))
+    && ((in_use_total_r - owned_total_r) == (FREE_W + 1)'(spare_total)))
+  else $error("cell leak: %0d in use, %0d owned", in_use_total_r, owned_total_r);
 `endif
 
 endmodule
