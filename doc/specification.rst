@@ -712,12 +712,14 @@ Invariants
   and sequence number, and no node forwards its own frame.
 
 Flush
-  A flush lets the requests in flight finish and then reads and
-  invalidates one set of every way per two cycles, about 2,060 core cycles
-  in all. Requests wait while it runs. The table flushes itself after every
-  core reset, and every mode transition flushes it. The flush of a mode
-  transition counts the entries that it invalidates, and the flush after a
-  core reset counts nothing, because the table held unknown contents.
+  A flush lets the requests in flight finish and then invalidates one set
+  of every way at a time. Requests wait while it runs. The table flushes
+  itself after every core reset, and every mode transition flushes it. The
+  flush after a core reset counts nothing, because the table held unknown
+  contents, and writes one set per cycle, about 1,030 core cycles in all.
+  The flush of a mode transition reads each set before it writes it, one
+  set per two cycles, about 2,060 core cycles, and counts the entries that
+  it invalidates.
   Counts reach each LRE counter one per cycle, and a flush ends only once
   all of its counts have, so a full table can stretch it to about 4,110
   cycles. MODE_STATUS.DONE therefore finds every count of the flush in the

@@ -66,12 +66,16 @@ module bnt_dup
   table_state_e             state_r;
   logic         [SET_W-1:0] clear_set_r;
   logic                     clear_write_r;  // second cycle of a set: write, and count what was read
+  logic                     clear_write;
   logic                     count_flush_r;  // the flush counts its entries
   logic                     pipe_empty;
   logic                     clearing;
   logic                     lre_idle;
 
+  // A counting flush reads a set and writes it in the next cycle. The flush
+  // after a core reset only writes, one set a cycle.
   assign clearing = (state_r == TABLE_CLEAR);
+  assign clear_write = clear_write_r || !count_flush_r;
 
   // The flush after a core reset counts nothing, because the RAMs hold
   // whatever they held before it.
@@ -97,8 +101,8 @@ module bnt_dup
           end
         end
         TABLE_CLEAR: begin
-          clear_write_r <= !clear_write_r;
-          if (clear_write_r) begin
+          clear_write_r <= count_flush_r && !clear_write_r;
+          if (clear_write) begin
             clear_set_r <= clear_set_r + 1'b1;
             if (clear_set_r == LAST_SET) begin
               state_r <= TABLE_COUNT;
@@ -181,7 +185,7 @@ module bnt_dup
     logic       [SET_W-1:0] ram_addr;
     dup_entry_t             ram_wdata;
 
-    assign ram_we    = s4_we_r[w] || (clearing && clear_write_r);
+    assign ram_we    = s4_we_r[w] || (clearing && clear_write);
     assign ram_en    = s1_r.valid || ram_we || clearing;
     assign ram_addr  = clearing ? clear_set_r : (s4_we_r[w] ? s4_set_r[w] : s1_r.set[w]);
     assign ram_wdata = clearing ? '0 : s4_data_r;
