@@ -520,7 +520,9 @@ report of the copy, by up to about four transmit clock periods. The settle
 time covers it. A copy that underran counts as ended bad even when its frame
 ends good: its forwarded bit is cleared, and a copy waiting under the hold
 rule tests again. Every underrun on a ring port must hit the cut-through
-copy in its slot, which an assertion checks in every run.
+copy in its slot, or one whose bad end was reported within the settle time
+(the stall timeout can end a copy whose transmit FIFO is already running
+dry). An assertion checks this in every run.
 
 A transmit reset flushes the egress queue of its port, so a cut-through copy
 that was not read yet is dropped and never reports its end. A copy whose

@@ -887,8 +887,23 @@ module bnt_fwd_commit
   // CUT-THROUGH ENDS
   // Every end report belongs to a committed copy, so a copy let go after a
   // transmit reset never reports later. Every underrun of a ring port hits a
-  // cut-through copy still in its slot, so the settle time covers the crossing.
+  // cut-through copy still in its slot, or one whose bad end was reported
+  // within the settle time (the stall timeout can end a copy whose transmit
+  // FIFO is already running dry), so the settle time covers the crossing.
   logic [NUM_RING-1:0][1:0] cut_owed_r;  // committed cut-through copies not yet reported
+  logic [NUM_RING-1:0][CUT_TIMER_W-1:0] bad_window_r;  // settle time after a bad end report
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_RING; p++) begin
+      if (!i_rst_n) begin
+        bad_window_r[p] <= '0;
+      end else if (cut_done[p] && i_cut_end_bad[p]) begin
+        bad_window_r[p] <= cut_limit[p];
+      end else if (bad_window_r[p] != '0) begin
+        bad_window_r[p] <= bad_window_r[p] - 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_RING; p++) begin
@@ -906,7 +921,8 @@ module bnt_fwd_commit
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut_end[p] |-> (cut_owed_r[p] != '0));
     a_underrun_on_cut :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_underrun[p] |-> (cut_live_r[p] || cut_settle_r[p] || (cut_owed_r[p] != '0)));
+        i_underrun[p] |-> (cut_live_r[p] || cut_settle_r[p] || (bad_window_r[p] != '0)
+                           || (cut_owed_r[p] != '0)));
     a_cut_owed_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_owed_r[p] != 2'd3);
   end
