@@ -329,6 +329,7 @@ module bnt_fwd_commit
   // A bad end report clears the bit of its copy. So does a copy that left bad
   // without one (an underrun, or a drop by a transmit reset), from its slot.
   logic [NUM_RING-1:0] cut_kill_r;  // slot's copy left bad, its clear not queued yet
+  logic [NUM_RING-1:0] cut_done;  // end report of the slot's copy
   logic [NUM_RING-1:0] kill_take;
   logic [NUM_RING-1:0][KEY_W-1:0] cut_key_r;
 
@@ -336,12 +337,12 @@ module bnt_fwd_commit
   assign clear_take  = (|clear_valid_r) && !dup_push_event && !dup_full;
 
   for (genvar p = 0; p < NUM_RING; p++) begin : g_clear
-    assign kill_take[p] = cut_kill_r[p] && !clear_valid_r[p] && !(i_cut_end[p] && i_cut_end_bad[p]);
+    assign kill_take[p] = cut_kill_r[p] && !clear_valid_r[p] && !(cut_done[p] && i_cut_end_bad[p]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         clear_valid_r[p] <= 1'b0;
-      end else if ((i_cut_end[p] && i_cut_end_bad[p]) || kill_take[p]) begin
+      end else if ((cut_done[p] && i_cut_end_bad[p]) || kill_take[p]) begin
         clear_valid_r[p] <= 1'b1;
       end else if (clear_take && (clear_index == 1'(p))) begin
         clear_valid_r[p] <= 1'b0;
@@ -349,10 +350,7 @@ module bnt_fwd_commit
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_cut_end[p] && i_cut_end_bad[p]) begin
-        clear_sa_r[p]  <= i_cut_end_sa[p];
-        clear_seq_r[p] <= i_cut_end_seq[p];
-      end else if (kill_take[p]) begin
+      if ((cut_done[p] && i_cut_end_bad[p]) || kill_take[p]) begin
         {clear_sa_r[p], clear_seq_r[p]} <= cut_key_r[p];
       end
     end
@@ -503,12 +501,11 @@ module bnt_fwd_commit
   logic        [NUM_RING-1:0]                  cut_dropped_r;  // met by a transmit reset
   logic        [NUM_RING-1:0][CUT_TIMER_W-1:0] cut_timer_r;
   logic        [NUM_RING-1:0][CUT_TIMER_W-1:0] cut_limit;
-  logic        [NUM_RING-1:0]                  cut_end_match;
+  logic        [NUM_RING-1:0][            1:0] cut_owed_r;  // committed copies not yet reported
   logic        [NUM_RING-1:0]                  cut_let_go;
   logic        [NUM_RING-1:0]                  cut_busy;
   logic        [NUM_RING-1:0]                  cut_claim;
   logic        [NUM_RING-1:0]                  cut_pop;
-  logic        [NUM_RING-1:0]                  cut_done;
   hold_state_e [NUM_RING-1:0]                  hold_state_r;
   enq_req_t    [NUM_RING-1:0]                  hold_req_r;
   logic        [NUM_RING-1:0][      KEY_W-1:0] hold_key_r;
@@ -542,11 +539,10 @@ module bnt_fwd_commit
     assign cut_claim[p] = d_forward && d_req_r.desc.cut && (d_ring == 1'(p));
     assign cut_pop[p] = res_pop && res_head.is_copy && res_head.cut
         && (res_head.dup_bit != BIT_DELIV) && (head_ring == 1'(p));
-    assign cut_end_match[p] = i_cut_end[p] && ({i_cut_end_sa[p], i_cut_end_seq[p]} == cut_key_r[p]);
-    assign cut_done[p] = cut_live_r[p] && cut_end_match[p];
+    assign cut_done[p] = cut_live_r[p] && i_cut_end[p] && (cut_owed_r[p] == 2'd1);
     assign cut_limit[p] = (i_speed[p] == SPEED_1000) ? CUT_TIMER_W'(SETTLE_1000)
         : (i_speed[p] == SPEED_100) ? CUT_TIMER_W'(SETTLE_100) : CUT_TIMER_W'(SETTLE_10);
-    assign cut_let_go[p] = cut_live_r[p] && cut_dropped_r[p] && !cut_end_match[p]
+    assign cut_let_go[p] = cut_live_r[p] && cut_dropped_r[p] && !i_cut_end[p]
         && (cut_timer_r[p] >= cut_limit[p]);
 
     // A bad end whose clear is not queued yet still owns the bit.
@@ -582,6 +578,22 @@ module bnt_fwd_commit
   assign hold_take[0]  = end_pop && res_head.release_valid && hold_same[0];
   assign hold_take[1]  = end_pop && res_head.release_valid && hold_same[1] && !hold_same[0];
   assign release_taken = (hold_take != '0);
+
+  // END REPORTS
+  // Reports of one port come in commit order. The key in a report is not to be
+  // trusted, because a copy cut short before its sequence number never had it,
+  // so a report belongs to the copy in the slot when that is the only copy owed.
+  // More are owed only after a flush forgot a copy still being sent.
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_RING; p++) begin
+      if (!i_rst_n) begin
+        cut_owed_r[p] <= '0;
+      end else begin
+        cut_owed_r[p] <= cut_owed_r[p] + 2'(cut_pop[p] && o_enq_commit) - 2'(i_cut_end[p])
+            - 2'(cut_let_go[p] && !i_dup_flush);
+      end
+    end
+  end
 
   // CUT-THROUGH COPY IN PROGRESS
   // A good end report holds the slot a little longer, because an underrun of
@@ -780,10 +792,10 @@ module bnt_fwd_commit
   ));
   a_clear_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_cut_end[0] && i_cut_end_bad[0]) |-> (!clear_valid_r[0] || (clear_take && !clear_index)));
+      (cut_done[0] && i_cut_end_bad[0]) |-> (!clear_valid_r[0] || (clear_take && !clear_index)));
   a_clear_not_lost_b :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_cut_end[1] && i_cut_end_bad[1])
+      (cut_done[1] && i_cut_end_bad[1])
       |-> (!clear_valid_r[1] || (clear_take && clear_index)));
   a_no_interlink_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cut_end[PORT_C]);
@@ -890,7 +902,6 @@ module bnt_fwd_commit
   // cut-through copy still in its slot, or one whose bad end was reported
   // within the settle time (the stall timeout can end a copy whose transmit
   // FIFO is already running dry), so the settle time covers the crossing.
-  logic [NUM_RING-1:0][1:0] cut_owed_r;  // committed cut-through copies not yet reported
   logic [NUM_RING-1:0][CUT_TIMER_W-1:0] bad_window_r;  // settle time after a bad end report
 
   always_ff @(posedge i_clk) begin
@@ -905,17 +916,6 @@ module bnt_fwd_commit
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_RING; p++) begin
-      if (!i_rst_n) begin
-        cut_owed_r[p] <= '0;
-      end else begin
-        cut_owed_r[p] <= cut_owed_r[p] + 2'(cut_pop[p] && o_enq_commit) - 2'(i_cut_end[p])
-            - 2'(cut_let_go[p] && !i_dup_flush);
-      end
-    end
-  end
-
   for (genvar p = 0; p < NUM_RING; p++) begin : g_cut_end_assert
     a_cut_end_owed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut_end[p] |-> (cut_owed_r[p] != '0));
@@ -925,6 +925,10 @@ module bnt_fwd_commit
                            || (cut_owed_r[p] != '0)));
     a_cut_owed_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_owed_r[p] != 2'd3);
+    a_good_end_key :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (cut_done[p] && !i_cut_end_bad[p])
+        |-> ({i_cut_end_sa[p], i_cut_end_seq[p]} == cut_key_r[p]));
   end
 `endif
 
