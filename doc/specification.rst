@@ -497,7 +497,11 @@ cycles at 1 Gb/s, 100 Mb/s or 10 Mb/s) after the egress queue has emptied,
 when the transmit FIFO is full behind an earlier frame. A header decision
 takes three cycles to reach the slot, so a port that counted as idle in that
 window could see its slot overwritten and release a waiting copy too early.
-A port whose slot is taken is therefore never idle for cut-through.
+A port whose slot is taken is therefore never idle for cut-through. Reports
+of one port come in the order of their copies, and a report is matched to
+the slot by that order, not by the key it carries, because a copy cut short
+before its sequence number never had its key. The clear that follows a bad
+end uses the key of the slot.
 
 The settle time depends on the egress speed:
 
