@@ -499,7 +499,11 @@ cycles at 1 Gb/s, 100 Mb/s or 10 Mb/s) after the egress queue has emptied,
 when the transmit FIFO is full behind an earlier frame. A header decision
 takes three cycles to reach the slot, so a port that counted as idle in that
 window could see its slot overwritten and release a waiting copy too early.
-A port whose slot is taken is therefore never idle for cut-through.
+A port whose slot is taken is therefore never idle for cut-through. Reports
+of one port come in the order of their copies, and a report is matched to
+the slot by that order, not by the key it carries, because a copy cut short
+before its sequence number never had its key. The clear that follows a bad
+end uses the key of the slot.
 
 The settle time depends on the egress speed:
 
@@ -522,7 +526,9 @@ report of the copy, by up to about four transmit clock periods. The settle
 time covers it. A copy that underran counts as ended bad even when its frame
 ends good: its forwarded bit is cleared, and a copy waiting under the hold
 rule tests again. Every underrun on a ring port must hit the cut-through
-copy in its slot, which an assertion checks in every run.
+copy in its slot, or one whose bad end was reported within the settle time
+(the stall timeout can end a copy whose transmit FIFO is already running
+dry). An assertion checks this in every run.
 
 A transmit reset flushes the egress queue of its port, so a cut-through copy
 that was not read yet is dropped and never reports its end. A copy whose
@@ -725,12 +731,14 @@ Invariants
   and sequence number, and no node forwards its own frame.
 
 Flush
-  A flush lets the requests in flight finish and then reads and
-  invalidates one set of every way per two cycles, about 2,060 core cycles
-  in all. Requests wait while it runs. The table flushes itself after every
-  core reset, and every mode transition flushes it. The flush of a mode
-  transition counts the entries that it invalidates, and the flush after a
-  core reset counts nothing, because the table held unknown contents.
+  A flush lets the requests in flight finish and then invalidates one set
+  of every way at a time. Requests wait while it runs. The table flushes
+  itself after every core reset, and every mode transition flushes it. The
+  flush after a core reset counts nothing, because the table held unknown
+  contents, and writes one set per cycle, about 1,030 core cycles in all.
+  The flush of a mode transition reads each set before it writes it, one
+  set per two cycles, about 2,060 core cycles, and counts the entries that
+  it invalidates.
   Counts reach each LRE counter one per cycle, and a flush ends only once
   all of its counts have, so a full table can stretch it to about 4,110
   cycles. MODE_STATUS.DONE therefore finds every count of the flush in the
