@@ -90,6 +90,10 @@ typedef struct {
   unsigned dup_bit;
   int own_at;          // offset of an own sequence number, -1 without one
   unsigned own_rank;   // its rank among the interlink injections
+  int underrun;        // a cut-through copy that may underrun: it then clears this bit of its key
+  uint64_t key_sa;
+  unsigned key_seq;
+  unsigned key_bit;
 } expect_t;
 
 typedef struct {
@@ -111,9 +115,11 @@ typedef struct {
   int deliv_port;        // ring port whose copy set the delivered bit, -1 for none
   long long deliv_ps;    // and the end of that copy
   unsigned deliv_id;
-  int first_port;        // ring port whose copy counted LRE_UNIQUE on this entry, -1 for none
-  long long first_ps;    // and the end of that copy
-  unsigned first_asked;  // forward bits that copy's test asked for
+  unsigned copies[3];    // copy count of each ingress port, saturating at 3
+  unsigned extra[3];     // copies that may have been counted as well
+  int split;             // the copies may be spread over two entries of the node
+  int in_table;          // holds a place in the node's table, not yet counted as gone
+  unsigned sets[4];      // set index in each way
 } dup_entry_t;
 
 // The age clock: ticks since core reset as a function of time, one segment per DUP_TICK value
@@ -223,7 +229,6 @@ static uint32_t lre_slack[BNT_MODEL_PORTS][LRE_COUNTERS];
 static int lre_dont_care[BNT_MODEL_PORTS][LRE_COUNTERS];
 static int lre_port = -1;  // port of the frame in hand until its first duplicate test has counted
 static int lre_open;       // the frame in hand may have been dropped whole before any test
-static long long frame_end_ps;  // end of the frame in hand at the pins
 static expect_list_t expects[BNT_MODEL_PORTS];
 
 // Observations that arrived before their prediction: a copy cut short by the node can leave
@@ -262,7 +267,6 @@ typedef struct {
   int egress;
   long long time_ps;
   unsigned id;
-  int lre_counter;  // LRE counter of C that the injection counted, -1 for slack, -2 for none
 } injection_t;
 
 #define MAX_INJECTIONS 16
@@ -319,89 +323,91 @@ static void counters_clear(void) {
 }
 
 /* LRE COUNTERS */
-enum { LIVE_NO, LIVE_YES, LIVE_UNSURE };
+// LRE_UNIQUE, LRE_DUPLICATE and LRE_MULTI count table entries as they leave the table, by the
+// copy counts they hold. Each good frame that makes a test asking for a bit counts one copy of its
+// ingress port, once. Where the node may differ, the entry keeps the copies that may have counted
+// (admission drop) or is marked split (a test at the end of the forget time, or an eviction).
+#define COPY_MAX 3
+#define SCRUB_TICKS 346
 
-// Counts the frame in hand by the response to its first duplicate test: whether the key had a
-// live entry and whether a forward bit that the test asked for was set. An outcome the model
-// cannot pin gives each possible counter one count of slack. Returns the counter that counted,
-// or -1 for none or slack.
-static int lre_note_open(int live, unsigned fwd_set, unsigned fwd_maybe);
+static int copy_counter(unsigned total) {
+  if (total == 1) return LRE_UNIQUE;
+  if (total == 2) return LRE_DUPLICATE;
+  return LRE_MULTI;
+}
 
-static int lre_note(int live, unsigned fwd_set, unsigned fwd_maybe) {
-  if (lre_port < 0) return -1;
-  if (lre_open) return lre_note_open(live, fwd_set, fwd_maybe);
+// The counters a port may count for an entry: exact when the entry is sure and whole, else one
+// count of slack for each counter that one of its possible copy counts reaches. A split entry
+// can count twice on one port.
+static void lre_leave(dup_entry_t *entry, int sure) {
+  unsigned low = 0;
+  unsigned high = 0;
+  for (int port = 0; port < BNT_MODEL_PORTS; port++) {
+    low += entry->copies[port];
+    high += entry->copies[port] + entry->extra[port];
+  }
+  int exact = sure && !entry->split && low == high;
+  for (int port = 0; port < BNT_MODEL_PORTS; port++) {
+    unsigned own_low = entry->copies[port];
+    unsigned own_high = entry->copies[port] + entry->extra[port];
+    if (own_high == 0) continue;
+    if (exact) {
+      lre_cnt[port][copy_counter(low)]++;
+      continue;
+    }
+    unsigned reach = entry->split ? 2 : 1;
+    int hit[LRE_COUNTERS] = {0};
+    unsigned first = own_low ? low : low + 1;
+    if (entry->split) first = 1;
+    for (unsigned total = first; total <= high; total++) hit[copy_counter(total)] = 1;
+    for (int k = LRE_UNIQUE; k <= LRE_MULTI; k++)
+      if (hit[k]) lre_slack[port][k] += reach;
+  }
+}
+
+static unsigned way_set(uint64_t sa, unsigned seq, int way) {
+  static const unsigned poly[4] = {0x233, 0x3D9, 0x175, 0x2B3};
+  static const unsigned start[4] = {0x000, 0x155, 0x2AA, 0x3FF};
+  uint64_t key = (sa << 16) | (seq & 0xFFFF);
+  unsigned reg = start[way];
+  for (int bit = 63; bit >= 0; bit--) {
+    unsigned feedback = ((reg >> 9) ^ (unsigned)(key >> bit)) & 1;
+    reg = (reg << 1) & 0x3FF;
+    if (feedback) reg ^= poly[way];
+  }
+  return reg;
+}
+
+// Entries of the model that may hold a way of the node, per way and set
+static unsigned short way_users[4][1024];
+
+static void table_enter(dup_entry_t *entry) {
+  if (entry->in_table) return;
+  entry->in_table = 1;
+  for (int way = 0; way < 4; way++) way_users[way][entry->sets[way]]++;
+}
+
+// The entry leaves the node's table: its copies count now
+static void table_leave(dup_entry_t *entry, int sure) {
+  if (!entry->in_table) return;
+  entry->in_table = 0;
+  for (int way = 0; way < 4; way++) way_users[way][entry->sets[way]]--;
+  lre_leave(entry, sure);
+  memset(entry->copies, 0, sizeof entry->copies);
+  memset(entry->extra, 0, sizeof entry->extra);
+  entry->split = 0;
+}
+
+static void lre_copy(dup_entry_t *entry) {
+  if (lre_port < 0) return;
   int port = lre_port;
   lre_port = -1;
-  if (live == LIVE_NO) {
-    lre_cnt[port][LRE_UNIQUE]++;
-    return LRE_UNIQUE;
-  }
-  if (live == LIVE_YES && !fwd_maybe) {
-    int counter = fwd_set ? LRE_MULTI : LRE_DUPLICATE;
-    lre_cnt[port][counter]++;
-    return counter;
-  }
-  if (live == LIVE_UNSURE) lre_slack[port][LRE_UNIQUE]++;
-  if (!fwd_set || fwd_maybe) lre_slack[port][LRE_DUPLICATE]++;
-  if (fwd_set || fwd_maybe) lre_slack[port][LRE_MULTI]++;
-  return -1;
-}
-
-// The same for a test that the frame may not have made
-static int lre_note_open(int live, unsigned fwd_set, unsigned fwd_maybe) {
-  if (lre_port < 0) return -1;
-  int port = lre_port;
-  lre_port = -1;
-  if (live == LIVE_NO) lre_slack[port][LRE_UNIQUE]++;
-  if (live == LIVE_UNSURE) lre_slack[port][LRE_UNIQUE]++;
-  if (live != LIVE_NO && (!fwd_set || fwd_maybe)) lre_slack[port][LRE_DUPLICATE]++;
-  if (live != LIVE_NO && (fwd_set || fwd_maybe)) lre_slack[port][LRE_MULTI]++;
-  return -1;
-}
-
-static void lre_unsure(int port) {
-  if (port < 0) return;
-  lre_slack[port][LRE_UNIQUE]++;
-  lre_slack[port][LRE_DUPLICATE]++;
-  lre_slack[port][LRE_MULTI]++;
-}
-
-/* DELIVERY RACE */
-// Each ring port writes the buffer in its own slot of the eight-cycle TDM, behind its own receive
-// crossing, so two copies of one frame whose ends at the pins lie this close together reach the
-// duplicate table in either order.
-#define DELIV_RACE_PS 41667
-
-// Remembers the copy that counted LRE_UNIQUE on an entry. When the other ring port's copy tests
-// the entry within the race window, either copy can have reached the table first: the first
-// copy then counts LRE_UNIQUE or the outcome of testing after the second, and the second its own
-// outcome or LRE_UNIQUE.
-static void lre_race(dup_entry_t *entry, int port, int counter, unsigned mask) {
-  if (port < 0 || port > BNT_MODEL_PORT_B) return;
-  if (counter == LRE_UNIQUE) {
-    entry->first_port = port;
-    entry->first_ps = frame_end_ps;
-    entry->first_asked = mask & (BIT_FWD_A | BIT_FWD_B);
+  if (lre_open) {
+    if (entry->copies[port] + entry->extra[port] < COPY_MAX) entry->extra[port]++;
     return;
   }
-  int first = entry->first_port;
-  if (first < 0 || first == port) return;
-  long long gap = frame_end_ps - entry->first_ps;
-  if (gap < 0) gap = -gap;
-  if (gap > DELIV_RACE_PS) return;
-  entry->first_port = -1;
-  if (verbose)
-    printf("bnt_model: port %d copy of seq %u raced the first copy from port %d\n", port,
-           entry->seq, first);
-  int swapped = (mask & entry->first_asked) ? LRE_MULTI : LRE_DUPLICATE;
-  lre_cnt[first][LRE_UNIQUE]--;
-  lre_slack[first][LRE_UNIQUE]++;
-  lre_slack[first][swapped]++;
-  if (counter >= 0) {
-    lre_cnt[port][counter]--;
-    lre_slack[port][counter]++;
-  }
-  lre_slack[port][LRE_UNIQUE]++;
+  if (entry->copies[port] < COPY_MAX) entry->copies[port]++;
+  else if (entry->extra[port] > 0) entry->extra[port]--;
 }
 
 /* DUPLICATE TABLE */
@@ -425,6 +431,7 @@ static dup_entry_t *dup_find(uint64_t sa, unsigned seq, int create) {
       entry->seq = seq;
       entry->alloc_lo_ps = req_lo_ps;
       entry->alloc_hi_ps = req_hi_ps;
+      for (int way = 0; way < 4; way++) entry->sets[way] = way_set(sa, seq, way);
       return entry;
     }
     if (entry->sa == sa && entry->seq == seq) return entry;
@@ -492,7 +499,31 @@ static int dup_age(const dup_entry_t *entry) {
   return state;
 }
 
+static int dup_age(const dup_entry_t *entry);
+
+// An allocation whose four candidate ways may all hold live keys evicts one of them, which then
+// counts early, and its later copies start an entry of their own.
+static void eviction_check(const dup_entry_t *entry) {
+  for (int way = 0; way < 4; way++)
+    if (way_users[way][entry->sets[way]] == 0) return;
+  for (int i = 0; i < DUP_SLOTS; i++) {
+    dup_entry_t *other = &dup_table[i];
+    if (!other->used || !other->in_table || other == entry) continue;
+    int shared = 0;
+    for (int way = 0; way < 4; way++) shared |= other->sets[way] == entry->sets[way];
+    if (shared && dup_age(other) != AGE_DEAD) {
+      if (verbose && !other->split)
+        printf("bnt_model: seq %u may be evicted by seq %u\n", other->seq, entry->seq);
+      other->split = 1;
+    }
+  }
+}
+
+// A new entry, or a key whose entry had surely expired and counted when it left
 static void dup_allocate(dup_entry_t *entry, unsigned bits, int open) {
+  table_leave(entry, 1);
+  eviction_check(entry);
+  table_enter(entry);
   entry->bits = bits;
   entry->maybe = 0;
   entry->alloc_lo_ps = req_lo_ps;
@@ -500,7 +531,6 @@ static void dup_allocate(dup_entry_t *entry, unsigned bits, int open) {
   entry->alloc_open = open;
   entry->revive = 0;
   entry->deliv_port = -1;
-  entry->first_port = -1;
 }
 
 // Either the entry lived on or a new one was allocated by this request: every bit outside the
@@ -515,25 +545,23 @@ static void dup_merge(dup_entry_t *entry, unsigned mask) {
 // Test-and-set within the request window of the frame in hand: returns the old bits of the mask,
 // and sets *unsure when the node may have seen them otherwise.
 static unsigned dup_test_set(uint64_t sa, unsigned seq, unsigned mask, int *unsure) {
-  int port = lre_port;
   dup_entry_t *entry = dup_find(sa, seq, 0);
   if (entry == NULL) {
     entry = dup_find(sa, seq, 1);
     dup_allocate(entry, mask, 0);
-    lre_race(entry, port, lre_note(LIVE_NO, 0, 0), mask);
+    lre_copy(entry);
     return 0;
   }
   int age = dup_age(entry);
   if (age == AGE_DEAD) {
     dup_allocate(entry, mask, 0);
-    lre_race(entry, port, lre_note(LIVE_NO, 0, 0), mask);
+    lre_copy(entry);
     return 0;
   }
   unsigned old = entry->bits & mask;
-  unsigned fwd = mask & (BIT_FWD_A | BIT_FWD_B);
-  int counter =
-      lre_note(age == AGE_UNSURE ? LIVE_UNSURE : LIVE_YES, entry->bits & fwd, entry->maybe & fwd);
-  if (port >= 0) lre_race(entry, port, counter, mask);
+  // At the end of the forget time the copy may start a new entry
+  if (age == AGE_UNSURE && lre_port >= 0) entry->split = 1;
+  lre_copy(entry);
   if (age == AGE_UNSURE || (entry->maybe & mask)) *unsure = 1;
   if (age == AGE_UNSURE) {
     dup_merge(entry, mask);
@@ -553,23 +581,20 @@ static unsigned dup_test_set(uint64_t sa, unsigned seq, unsigned mask, int *unsu
 // instead, no request was made, and the allocation may come with the next request.
 static unsigned dup_cut_bad(uint64_t sa, unsigned seq, unsigned bit, int maybe_store,
                             int *unsure) {
-  // A bad frame that went store-and-forward made no test at all
-  int (*note)(int, unsigned, unsigned) = maybe_store ? lre_note_open : lre_note;
+  // A bad frame counts no copy
+  lre_port = -1;
   dup_entry_t *entry = dup_find(sa, seq, 0);
   if (entry == NULL) {
     entry = dup_find(sa, seq, 1);
     dup_allocate(entry, 0, maybe_store);
-    note(LIVE_NO, 0, 0);
     return 0;
   }
   int age = dup_age(entry);
   if (age == AGE_DEAD) {
     dup_allocate(entry, 0, maybe_store);
-    note(LIVE_NO, 0, 0);
     return 0;
   }
   unsigned old = entry->bits & bit;
-  note(age == AGE_UNSURE ? LIVE_UNSURE : LIVE_YES, old, entry->maybe & bit);
   if (age == AGE_UNSURE || (entry->maybe & bit)) *unsure = 1;
   if (age == AGE_UNSURE) {
     entry->maybe |= entry->bits;
@@ -601,8 +626,15 @@ static void dup_resolve(uint64_t sa, unsigned seq, unsigned bit, int sent) {
   if (!sent) entry->bits &= ~bit;
 }
 
+// A mode transition counts every entry as it flushes the table, a core reset counts none
+static void dup_flush_count(void) {
+  for (int i = 0; i < DUP_SLOTS; i++)
+    if (dup_table[i].used) table_leave(&dup_table[i], 1);
+}
+
 static void dup_flush(void) {
   memset(dup_table, 0, sizeof(dup_entry_t) * DUP_SLOTS);
+  memset(way_users, 0, sizeof way_users);
   proxy_count = 0;
   proxy_next = 0;
 }
@@ -886,13 +918,14 @@ static int port_may_refuse(int port, int len, int queue) {
 // counts twice, which errs towards a possible drop.
 #define BUFFER_CELLS 512
 #define RESERVE_CELLS 16
+#define UNSEEN_CELLS 8  // held by frames the model does not predict, such as generated ones
 
 static int buffer_may_refuse(void) {
   unsigned cells = 0;
   for (int port = 0; port < BNT_MODEL_PORTS; port++)
     for (int i = 0; i < expects[port].count; i++)
       cells += (unsigned)(expects[port].items[i].len + 10 + CELL_BYTES - 1) / CELL_BYTES;
-  return cells + RESERVE_CELLS > BUFFER_CELLS;
+  return cells + RESERVE_CELLS + UNSEEN_CELLS > BUFFER_CELLS;
 }
 
 static void expect_push(int port, const uint8_t *bytes, int len, int bad, int in_port, int cls,
@@ -922,6 +955,7 @@ static void expect_push(int port, const uint8_t *bytes, int len, int bad, int in
   item->dup_link = 0;
   item->own_at = -1;
   item->own_rank = 0;
+  item->underrun = 0;
   if (verbose)
     printf("bnt_model: expect port %d entry %u len %d bad %d queue %d%s%s\n", port, item->id, len,
            bad, item->queue, item->optional ? " optional" : "", lossy ? " lossy" : "");
@@ -1018,6 +1052,36 @@ static void link_last(int port, unsigned id, uint64_t sa, unsigned seq, unsigned
   item->dup_bit = bit;
 }
 
+// A cut-through copy behind a stalled writer may run dry on the wire. It then leaves bad, counts
+// TX_UNDERRUN instead of TX_BAD and clears its forwarded bit, although its frame ends good.
+static void underrun_mark(const ingress_t *in, int port, unsigned id, unsigned bit) {
+  if (!(in->flags & BNT_MODEL_FL_UNDERRUN) || port > BNT_MODEL_PORT_B) return;
+  expect_list_t *list = &expects[port];
+  if (list->count == 0) return;
+  expect_t *item = &list->items[list->count - 1];
+  if (item->id != id) return;
+  item->maybe_bad = 1;
+  item->underrun = 1;
+  item->key_sa = in->parse.sa;
+  item->key_seq = in->parse.hsr_seq;
+  item->key_bit = bit;
+}
+
+// Whether the stall timeout also ended the copy, which counts TX_BAD, depends on how far the
+// MAC ran ahead, so both counters are left open.
+static void underrun_seen(int port, const expect_t *item, int bad) {
+  if (!item->underrun || !bad || item->bad) return;
+  port_dont_care[port][CNT_TX_BAD] = 1;
+  port_dont_care[port][CNT_TX_UNDERRUN] = 1;
+  dup_entry_t *entry = dup_find(item->key_sa, item->key_seq, 0);
+  if (entry == NULL) return;
+  entry->bits &= ~item->key_bit;
+  entry->maybe &= ~item->key_bit;
+  if (verbose)
+    printf("bnt_model: port %d copy of seq %u underran and cleared its bit\n", port,
+           item->key_seq);
+}
+
 /* HOLD RULE */
 // The model sees a ring frame only at its end, but its cut-through copy took the forwarded bit at
 // the header decision. An injection decided between the two was held behind that copy, so it is
@@ -1029,7 +1093,7 @@ static void link_last(int port, unsigned id, uint64_t sa, unsigned seq, unsigned
 enum { HOLD_NONE, HOLD_SURE, HOLD_UNSURE };
 
 static void injection_record(uint64_t sa, unsigned seq, int egress, long long time_ps,
-                             unsigned id, int lre_counter) {
+                             unsigned id) {
   injection_t *item = &injections[injection_next];
   injection_next = (injection_next + 1) % MAX_INJECTIONS;
   item->used = 1;
@@ -1038,32 +1102,6 @@ static void injection_record(uint64_t sa, unsigned seq, int egress, long long ti
   item->egress = egress;
   item->time_ps = time_ps;
   item->id = id;
-  item->lre_counter = lre_counter;
-}
-
-// A ring copy that the injection waited on made its test at its header decision, before the
-// injection's test (sure) or around it (unsure). The injection then found that copy's forward bit
-// set and counts LRE_MULTI, which the model could not know when it took the injection first.
-static void injection_lre(const injection_t *injection, int hold) {
-  int counter = injection->lre_counter;
-  for (int i = 0; i < MAX_INJECTIONS; i++) {
-    injection_t *item = &injections[i];
-    if (item->sa == injection->sa && item->seq == injection->seq &&
-        item->time_ps == injection->time_ps)
-      item->lre_counter = -2;
-  }
-  if (counter == -2 || counter == LRE_MULTI) return;
-  if (counter == -1) {
-    lre_slack[BNT_MODEL_PORT_C][LRE_MULTI]++;
-    return;
-  }
-  lre_cnt[BNT_MODEL_PORT_C][counter]--;
-  if (hold == HOLD_SURE) {
-    lre_cnt[BNT_MODEL_PORT_C][LRE_MULTI]++;
-    return;
-  }
-  lre_slack[BNT_MODEL_PORT_C][counter]++;
-  lre_slack[BNT_MODEL_PORT_C][LRE_MULTI]++;
 }
 
 static void injections_clear(void) {
@@ -1106,9 +1144,9 @@ static void hold_apply(ingress_t *in, int egress, int good, int hold, injection_
     printf("bnt_model: port %d frame seq %u holds the injection to port %d (%s)\n", in->port,
            in->parse.hsr_seq, egress, hold == HOLD_SURE ? "sure" : "unsure");
   injection->used = 0;
-  injection_lre(injection, hold);
-  // The ring frame's own test was made at its decision, against an entry the model no longer has
-  lre_unsure(lre_port);
+  // The ring frame tested at its decision, so a good one counts its copy in the key's entry
+  dup_entry_t *entry = good ? dup_find(in->parse.sa, in->parse.hsr_seq, 0) : NULL;
+  if (entry != NULL) lre_copy(entry);
   lre_port = -1;
   if (hold == HOLD_UNSURE) {
     // Either copy may have taken the port first
@@ -1123,6 +1161,12 @@ static void hold_apply(ingress_t *in, int egress, int good, int hold, injection_
   if (index >= 0) expect_remove(egress, index);
   glb_cnt[GLB_DUP_FWD_DISCARD]++;
 }
+
+/* DELIVERY RACE */
+// Each ring port writes the buffer in its own slot of the eight-cycle TDM, behind its own receive
+// crossing, so two copies of one frame whose ends at the pins lie this close together reach the
+// duplicate table in either order.
+#define DELIV_RACE_PS 41667
 
 static void deliv_note(uint64_t sa, unsigned seq, int port, long long time_ps, unsigned id) {
   dup_entry_t *entry = dup_find(sa, seq, 0);
@@ -1214,6 +1258,7 @@ static void ring_in_hsr(ingress_t *in) {
         ring_copy(in, other, in->bytes, parse->len, 0, 1, 0);
       }
       if (!old) link_last(other, id, parse->sa, parse->hsr_seq, other_bit);
+      if (!old || unsure) underrun_mark(in, other, id, other_bit);
     } else if (cut) {
       unsigned old = dup_cut_bad(parse->sa, parse->hsr_seq, other_bit, cut_unknown, &unsure);
       if (cut_unknown || unsure) {
@@ -1323,14 +1368,8 @@ static void interlink_in(ingress_t *in) {
     len = insert_tag(out, len, parse->tag_offset, parse->vlan, path, seq);
     // The store-and-forward copies test their bits in one request
     unsigned asked = (egress_usable(0) ? BIT_FWD_A : 0) | (egress_usable(1) ? BIT_FWD_B : 0);
-    int counted = -2;
-    if (asked && lre_port >= 0) {
-      dup_entry_t *entry = dup_find(parse->sa, seq, 0);
-      int age = entry == NULL ? AGE_DEAD : dup_age(entry);
-      if (age == AGE_DEAD) counted = lre_note(LIVE_NO, 0, 0);
-      else counted = lre_note(age == AGE_UNSURE ? LIVE_UNSURE : LIVE_YES, entry->bits & asked, entry->maybe & asked);
-    }
-    lre_port = -1;
+    // The injection counts its copy on C with the first of them
+    if (!asked) lre_port = -1;
     for (int egress = 0; egress < 2; egress++) {
       if (!egress_usable(egress)) continue;
       unsigned bit = egress == 0 ? BIT_FWD_A : BIT_FWD_B;
@@ -1338,12 +1377,13 @@ static void interlink_in(ingress_t *in) {
       unsigned old = dup_test_set(parse->sa, seq, bit, &unsure);
       if (!old || unsure) {
         ring_copy(in, egress, out, len, 0, 0, unsure);
-        injection_record(parse->sa, seq, egress, in->time_ps, next_id - 1, counted);
+        injection_record(parse->sa, seq, egress, in->time_ps, next_id - 1);
         if (!old) link_last(egress, next_id - 1, parse->sa, seq, bit);
       }
       // Whether a suppressed injection counts as a forwarding discard is not specified
       if (old) glb_dont_care[GLB_DUP_FWD_DISCARD] = 1;
     }
+    lre_port = -1;
     return;
   }
 
@@ -1413,7 +1453,6 @@ static void node_table_learn(const ingress_t *in, int prp) {
 #define REQUEST_SLACK_PS 1000000
 
 static void request_window(int port, int len, long long end_ps) {
-  frame_end_ps = end_ps;
   long long byte_ps = port == BNT_MODEL_PORT_C ? 8000 : byte_time_ps(port);
   req_lo_ps = end_ps - (long long)(len + 12) * byte_ps;
   req_hi_ps = end_ps + REQUEST_SLACK_PS;
@@ -1502,6 +1541,7 @@ void bnt_model_reg_write(int addr, int data, int strb) {
     regs.net_id = (int)((value >> 4) & 7);
     regs.lan_b = (int)((value >> 8) & 1);
     prev_mode = (int)(old & 3);
+    dup_flush_count();
     dup_flush();
     injections_clear();
   } else if (a == REG_MAC_LO) {
@@ -1650,9 +1690,11 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
     return 0;
   }
 
-  // A lossy frame that meets a full buffer may be dropped at admission, before any test
+  // A lossy frame that meets a full buffer may be dropped at admission, before any test. A
+  // frame whose only copy may find its egress down or in reset asks for no bit and makes no test.
   lre_port = port;
-  lre_open = (flags & BNT_MODEL_FL_LOSSY) != 0 && buffer_may_refuse();
+  lre_open = ((flags & BNT_MODEL_FL_LOSSY) != 0 && buffer_may_refuse()) ||
+             (flags & BNT_MODEL_FL_LINK_UNSURE) != 0;
   if (port == BNT_MODEL_PORT_C) {
     interlink_lsdu_check(&in);
     if (in.good) interlink_in(&in);
@@ -1722,6 +1764,7 @@ static int try_match_pass(int port, int bad, int in_port, int cls, int gap) {
         printf("bnt_model: port %d matches entry %u of %d bytes\n", port, list->items[i].id,
                list->items[i].len);
       own_left(&list->items[i]);
+      underrun_seen(port, &list->items[i], bad);
       expect_settle(&list->items[i], 1);
       expect_remove(port, i);
       return 1;
@@ -1783,6 +1826,31 @@ static int consume_flag_mismatch(int port, int bad) {
   return 0;
 }
 
+// A good frame that matches an entry behind an earlier entry of its queue left out of order:
+// both came from one ingress port at one priority. It is reported and consumed. Entries that
+// may come from either ring port, and bad copies, which can be short prefixes, are left to the
+// pending list instead.
+static int order_violation(int port, int in_port, int cls) {
+  expect_list_t *list = &expects[port];
+  for (int i = 0; i < list->count; i++) {
+    expect_t *item = &list->items[i];
+    if (item->in_port < 0 || !frame_matches(item, port, staged_len, 0, in_port, cls)) continue;
+    int queue = item->queue & 63;
+    for (int j = 0; j < i; j++) {
+      const expect_t *ahead = &list->items[j];
+      if ((ahead->queue & 63) != queue || ahead->optional || ahead->lossy || ahead->in_port < 0)
+        continue;
+      say("port %d: frame of %d bytes from port %d left ahead of an earlier frame of its queue "
+          "%d (%d bytes, entry %u)",
+          port, staged_len, item->in_port, queue, ahead->len, ahead->id);
+      expect_settle(item, 1);
+      expect_remove(port, i);
+      return 1;
+    }
+  }
+  return 0;
+}
+
 int bnt_model_observe(int port, int bad, int in_port, int cls, long long time_ps) {
   now_ps = time_ps;
   sup_sync(time_ps);
@@ -1813,6 +1881,8 @@ int bnt_model_observe(int port, int bad, int in_port, int cls, long long time_ps
         bad ? "bad" : "good", bad ? "good" : "bad");
     return 1;
   }
+
+  if (!bad && order_violation(port, in_port, cls)) return 1;
 
   if (pending_count[port] < MAX_PENDING) {
     observed_t *item = &pending[port][pending_count[port]++];
@@ -1903,6 +1973,54 @@ int bnt_model_drop_optional(int port) {
 
 int bnt_model_lossy_dropped(int port) { return lossy_dropped[port]; }
 
+/* LRE COUNTERS AT A READ */
+// Entries that the scrubber has surely visited since they expired count as gone. Entries that
+// may have expired count as slack of each counter they may reach.
+static uint32_t lre_gone_slack[BNT_MODEL_PORTS][LRE_COUNTERS];
+
+static void lre_settle(void) {
+  long long saved_lo = req_lo_ps;
+  long long saved_hi = req_hi_ps;
+  uint32_t saved_slack[BNT_MODEL_PORTS][LRE_COUNTERS];
+  req_lo_ps = req_hi_ps = now_ps;
+  memset(lre_gone_slack, 0, sizeof lre_gone_slack);
+  double now_tick = tick_at(now_ps);
+  for (int i = 0; i < DUP_SLOTS; i++) {
+    dup_entry_t *entry = &dup_table[i];
+    if (!entry->used || !entry->in_table) continue;
+    if (now_tick - tick_at(entry->alloc_hi_ps) >= forget_ticks() + SCRUB_TICKS + 1.0) {
+      table_leave(entry, 1);
+      continue;
+    }
+    if (dup_age(entry) == AGE_LIVE) continue;
+    memcpy(saved_slack, lre_slack, sizeof saved_slack);
+    memset(lre_slack, 0, sizeof lre_slack);
+    lre_leave(entry, 0);
+    for (int port = 0; port < BNT_MODEL_PORTS; port++)
+      for (int k = 0; k < LRE_COUNTERS; k++) lre_gone_slack[port][k] += lre_slack[port][k];
+    memcpy(lre_slack, saved_slack, sizeof saved_slack);
+  }
+  req_lo_ps = saved_lo;
+  req_hi_ps = saved_hi;
+}
+
+// Entries whose copies have not counted yet, and the MODE value that flushes them unchanged
+int bnt_model_lre_held(void) {
+  int held = 0;
+  for (int i = 0; i < DUP_SLOTS; i++) {
+    const dup_entry_t *entry = &dup_table[i];
+    if (!entry->used || !entry->in_table) continue;
+    for (int port = 0; port < BNT_MODEL_PORTS; port++)
+      if (entry->copies[port] + entry->extra[port] != 0) {
+        held++;
+        break;
+      }
+  }
+  return held;
+}
+
+int bnt_model_mode_value(void) { return regs.mode | (regs.net_id << 4) | (regs.lan_b << 8); }
+
 uint32_t bnt_model_counter(int addr) {
   for (int port = 0; port < BNT_MODEL_PORTS; port++)
     for (int k = 0; k < PORT_COUNTERS; k++)
@@ -1917,6 +2035,7 @@ uint32_t bnt_model_counter(int addr) {
   for (int port = 0; port < BNT_MODEL_PORTS; port++)
     for (int k = 0; k < LRE_COUNTERS; k++)
       if ((unsigned)addr == REG_LRE_CNT(port, k)) {
+        if (k != LRE_ERRORS) lre_settle();
         int unknown = lre_dont_care[port][k];
         if (k == LRE_ERRORS)
           for (int c = CNT_RX_FCS_ERR; c <= CNT_RX_TRUNC; c++) unknown |= port_dont_care[port][c];
@@ -1933,7 +2052,10 @@ uint32_t bnt_model_counter(int addr) {
 uint32_t bnt_model_counter_slack(int addr) {
   for (int port = 0; port < BNT_MODEL_PORTS; port++)
     for (int k = 0; k < LRE_COUNTERS; k++)
-      if ((unsigned)addr == REG_LRE_CNT(port, k)) return lre_slack[port][k];
+      if ((unsigned)addr == REG_LRE_CNT(port, k)) {
+        if (k != LRE_ERRORS) lre_settle();
+        return lre_slack[port][k] + lre_gone_slack[port][k];
+      }
   uint32_t value;
   uint32_t extra;
   if (bnt_model_sup_counter((unsigned)addr, &value, &extra)) return extra;

@@ -26,6 +26,7 @@ extern "C" {
 #define BNT_MODEL_FL_ANY_INPORT 0x10    // duplicate twins close together: either copy may win
 #define BNT_MODEL_FL_MAYBE_BAD 0x20     // a reset may cut the frame: a bad prefix also matches
 #define BNT_MODEL_FL_LINK_UNSURE 0x40   // a ring link may change near the decision: ring copies optional
+#define BNT_MODEL_FL_UNDERRUN 0x80      // the writer stalls: a cut-through copy may underrun
 
 // Counter returned when the model cannot predict it
 #define BNT_MODEL_DONT_CARE 0xFFFFFFFFu
@@ -62,6 +63,8 @@ uint32_t bnt_model_counter_slack(int addr);
 void bnt_model_dont_care(int addr);
 int bnt_model_unmatched(int port);
 void bnt_model_dump(int port);
+int bnt_model_lre_held(void);
+int bnt_model_mode_value(void);
 
 #ifdef __cplusplus
 }

@@ -148,6 +148,7 @@ typedef struct {
   int optional;     // may or may not come
   int cut;          // Follow_Up of a Sync cut short: contents not predicted
   int tx_reset;     // a transmit reset of its port may have dropped it
+  int reset_open;   // a Pdelay response that a transmit reset may have dropped
 } expect_t;
 
 /* REQUESTER EXCHANGES */
@@ -194,6 +195,11 @@ static long double stat_max[PORTS][PORTS];
 static long long tuser_count;
 static long double tuser_sum;
 static long double tuser_max;
+static long long tuser_port_count[PORTS];
+static long double tuser_port_sum[PORTS];
+static long double tuser_port_squares[PORTS];
+static long double tuser_port_min[PORTS];
+static long double tuser_port_max[PORTS];
 static long long window_count;
 static long long pdelay_samples[RING_PORTS];
 static long long pdelay_lost[RING_PORTS];
@@ -201,6 +207,9 @@ static long long fu_count;
 static long long cut_count;
 static int fu_open;        // Follow_Ups a transmit reset may have dropped, still unsettled
 static long long fu_lost;  // Follow_Ups written and then dropped by a transmit reset
+static int gen_open;                // other generated frames a transmit reset may have dropped
+static int resp_open[RING_PORTS];   // Pdelay_Resp messages among them
+static int req_open[RING_PORTS];    // Pdelay_Req messages among them
 
 /* HELPERS */
 static void report(const char *format, ...) {
@@ -417,6 +426,9 @@ static void checker_clear(void) {
   memset(req_seq_valid, 0, sizeof req_seq_valid);
   fu_open = 0;
   fu_lost = 0;
+  gen_open = 0;
+  memset(resp_open, 0, sizeof resp_open);
+  memset(req_open, 0, sizeof req_open);
 }
 
 void bnt_model_ptp_reset(void) {
@@ -437,6 +449,9 @@ void bnt_ptp_reset_stats(void) {
   tuser_count = 0;
   tuser_sum = 0;
   tuser_max = 0;
+  memset(tuser_port_count, 0, sizeof tuser_port_count);
+  memset(tuser_port_sum, 0, sizeof tuser_port_sum);
+  memset(tuser_port_squares, 0, sizeof tuser_port_squares);
   window_count = 0;
   memset(pdelay_samples, 0, sizeof pdelay_samples);
   memset(pdelay_lost, 0, sizeof pdelay_lost);
@@ -550,17 +565,30 @@ unsigned bnt_model_ptp_free_bits(int offset) {
 /* TRANSMIT RESET */
 // A Follow_Up owed on a port whose transmit side is reset may be written and then dropped. It
 // still counts GEN_FRAMES and takes an own sequence number, which the main model finds as a gap.
+// A Pdelay response owed on the port and a Pdelay_Req in flight may be dropped the same way.
+// They take no sequence number, so they leave GEN_FRAMES and the Pdelay counters open by one each,
+// and the next Pdelay_Req may skip a sequenceId.
 int bnt_model_ptp_tx_reset(int port) {
   int marked = 0;
   for (int i = 0; i < EXPECT_MAX; i++) {
     expect_t *item = &expects[i];
-    if (!item->used || item->kind != EXP_FOLLOW_UP || item->port != port || item->tx_reset)
-      continue;
+    if (!item->used || item->port != port || item->tx_reset || item->reset_open) continue;
     item->optional = 1;
-    item->tx_reset = 1;
-    marked++;
+    if (item->kind == EXP_FOLLOW_UP) {
+      item->tx_reset = 1;
+      marked++;
+      continue;
+    }
+    item->reset_open = 1;
+    gen_open++;
+    if (item->kind == EXP_PDELAY_RESP) resp_open[port]++;
   }
   fu_open += marked;
+  if (port < RING_PORTS) {
+    req_seq_valid[port] = 0;
+    req_open[port]++;
+    gen_open++;
+  }
   return marked;
 }
 
@@ -778,6 +806,12 @@ static int check_tuser(const record_t *record, int in_sec, int in_ns) {
   if (error < -period / 2) error += period;
   tuser_count++;
   tuser_sum += error;
+  int port = record->port;
+  if (tuser_port_count[port] == 0 || error < tuser_port_min[port]) tuser_port_min[port] = error;
+  if (tuser_port_count[port] == 0 || error > tuser_port_max[port]) tuser_port_max[port] = error;
+  tuser_port_count[port]++;
+  tuser_port_sum[port] += error;
+  tuser_port_squares[port] += error * error;
   long double size = error < 0 ? -error : error;
   if (size > tuser_max) tuser_max = size;
   if (size > TUSER_LIMIT_NS) {
@@ -1087,6 +1121,10 @@ static int check_generated(int port, const uint8_t *bytes, int len, const view_t
   }
   item->used = 0;
   if (item->tx_reset) fu_open--;
+  if (item->reset_open) {
+    gen_open--;
+    if (kind == EXP_PDELAY_RESP) resp_open[port]--;
+  }
 
   if (kind == EXP_FOLLOW_UP && item->cut) return errors;
   if (kind == EXP_FOLLOW_UP) {
@@ -1222,6 +1260,12 @@ long long bnt_ptp_stat(int kind, int in_port, int out_port) {
     case BNT_PTP_STAT_PDELAY_LOST: return pdelay_lost[in_port];
     case BNT_PTP_STAT_FU_COUNT: return fu_count;
     case BNT_PTP_STAT_CUT_COUNT: return cut_count;
+    case BNT_PTP_STAT_TUSER_PORT_COUNT: return tuser_port_count[in_port];
+    case BNT_PTP_STAT_TUSER_PORT_SUM: return (long long)(tuser_port_sum[in_port] * 1000.0L);
+    case BNT_PTP_STAT_TUSER_PORT_SQUARES:
+      return (long long)(tuser_port_squares[in_port] * 1000000.0L);
+    case BNT_PTP_STAT_TUSER_PORT_MIN: return (long long)(tuser_port_min[in_port] * 1000.0L);
+    case BNT_PTP_STAT_TUSER_PORT_MAX: return (long long)(tuser_port_max[in_port] * 1000.0L);
     default: return 0;
   }
 }
@@ -1236,6 +1280,17 @@ long long bnt_ptp_counter(int k) {
   pdelay_expire(now_ps);
   if (k == CNT_REPORT_CANCEL) return -1;
   if (k < 0 || k >= PTP_COUNTERS) return -1;
-  if (k == CNT_GEN_FRAMES) return fu_open > 0 ? -1 : counters[k] + fu_lost;
+  if (k == CNT_GEN_FRAMES) return counters[k] + fu_lost;
   return counters[k];
+}
+
+// How far above bnt_ptp_counter a counter may read, for frames a transmit reset may have dropped
+// after they were written
+long long bnt_ptp_counter_slack(int k) {
+  if (k == CNT_GEN_FRAMES) return fu_open + gen_open;
+  for (int port = 0; port < RING_PORTS; port++) {
+    if (k == BNT_CNT_PDELAY_RESP(port)) return resp_open[port];
+    if (k == BNT_CNT_PDELAY_REQ(port) || k == BNT_CNT_PDELAY_LOST(port)) return req_open[port];
+  }
+  return 0;
 }

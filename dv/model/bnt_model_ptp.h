@@ -35,6 +35,7 @@ const char *bnt_ptp_message(void);
 int bnt_ptp_pending(int port);
 int bnt_ptp_missing(void);
 long long bnt_ptp_stat(int kind, int in_port, int out_port);
+long long bnt_ptp_counter_slack(int k);
 long long bnt_ptp_link_delay(int port);
 int bnt_ptp_link_delay_valid(int port);
 long long bnt_ptp_counter(int k);
@@ -52,6 +53,12 @@ void bnt_ptp_reset_stats(void);
 #define BNT_PTP_STAT_PDELAY_LOST 8
 #define BNT_PTP_STAT_FU_COUNT 9
 #define BNT_PTP_STAT_CUT_COUNT 10
+// m_tuser_t ingress time error of the deliveries from one port (in_port), in ps and ps^2
+#define BNT_PTP_STAT_TUSER_PORT_COUNT 11
+#define BNT_PTP_STAT_TUSER_PORT_SUM 12
+#define BNT_PTP_STAT_TUSER_PORT_SQUARES 13
+#define BNT_PTP_STAT_TUSER_PORT_MIN 14
+#define BNT_PTP_STAT_TUSER_PORT_MAX 15
 
 #ifdef __cplusplus
 }

@@ -79,6 +79,7 @@ static entry_t table[ENTRIES];
 static uint32_t counters[NODE_COUNTERS];
 static uint32_t slack[NODE_COUNTERS];
 static int dont_care;
+static int set_unsure[SETS];  // the set holds or held a node that a reset may have cut
 static unsigned irq_set;
 static unsigned irq_unsure;
 
@@ -207,9 +208,12 @@ static void scan(long long tick) {
   for (int index = 0; index < ENTRIES; index++) {
     entry_t *entry = &table[index];
     if (!entry->valid) continue;
+    // A node that may hold a later frame goes only when the latest stamp it can have is stale
     int stale = 1;
-    for (int path = 0; path < 2; path++)
-      if (entry->seen[path] && tick - entry->stamp_lo[path] <= (long long)node_forget) stale = 0;
+    for (int path = 0; path < 2; path++) {
+      long long stamp = entry->maybe ? entry->stamp_hi[path] : entry->stamp_lo[path];
+      if (entry->seen[path] && tick - stamp <= (long long)node_forget) stale = 0;
+    }
     if (stale) {
       entry->valid = 0;
       if (entry->maybe) count_maybe(CNT_NODE_REMOVED);
@@ -237,6 +241,14 @@ static void scan(long long tick) {
     }
     for (int path = 0; path < 2; path++)
       if (lost[path]) entry->alive[path] = 0;
+  }
+
+  // A set whose every node has surely gone is known again
+  for (int set = 0; set < SETS; set++) {
+    if (!set_unsure[set]) continue;
+    int used = 0;
+    for (int way = 0; way < WAYS; way++) used |= table[WAYS * set + way].valid;
+    if (!used) set_unsure[set] = 0;
   }
 }
 
@@ -330,6 +342,7 @@ void bnt_model_sup_reset(long long time_ps) {
   memset(table, 0, sizeof table);
   memset(counters, 0, sizeof counters);
   memset(slack, 0, sizeof slack);
+  memset(set_unsure, 0, sizeof set_unsure);
   dont_care = 0;
   irq_set = 0;
   irq_unsure = 0;
@@ -398,9 +411,10 @@ void bnt_model_sup_advance(long long time_ps, const bnt_sup_state_t *state) {
 
 void bnt_model_sup_unsure(void) { dont_care = 1; }
 
-// A frame that a reset may have cut (maybe) is learned only as a new node, kept optional. Once
-// a set holds such a node, its ways and counts are open, so a later frame of that set ends the
-// node table checks.
+// A frame that a reset may have cut (maybe) is learned only as an optional node. Its set is then
+// open: the ways of its nodes, and whether a new node is added or finds the set full. Nodes that
+// join an open set are optional too, and counters of events in it have slack. Nodes already known
+// keep exact counts. The set is checked again once every node in it has aged out.
 void bnt_model_sup_learn(int port, const uint8_t *bytes, int len, int body, int supervision,
                          uint64_t sa, int prp, uint64_t own_mac, long long time_ps, int maybe) {
   uint64_t mac = sa;
@@ -423,31 +437,36 @@ void bnt_model_sup_learn(int port, const uint8_t *bytes, int len, int body, int 
   if (mac == own_mac) return;
 
   int set = set_of(mac);
-  for (int way = 0; way < WAYS; way++)
-    if (table[WAYS * set + way].valid && table[WAYS * set + way].maybe) dont_care = 1;
+  if (maybe) set_unsure[set] = 1;
+  int open = maybe || set_unsure[set];
 
   long long stamp_lo = tick_count(time_ps - TICK_SLACK_PS);
   long long stamp_hi = tick_count(time_ps + LEARN_SPAN_PS + TICK_SLACK_PS);
   int index;
   entry_t *entry = lookup(mac, &index);
   if (entry != NULL && maybe) {
-    dont_care = 1;
+    // The node counted the frame or not: the count and stamp of that path are open
+    entry->maybe = 1;
+    entry->seen[port] = 1;
+    entry->alive[port] = 1;
+    entry->stamp_hi[port] = stamp_hi;
+    if (!entry->count[port]) entry->stamp_lo[port] = stamp_lo;
     return;
   }
   if (entry == NULL) {
     for (int way = 0; way < WAYS && entry == NULL; way++)
       if (!table[WAYS * set + way].valid) entry = &table[WAYS * set + way];
     if (entry == NULL) {
-      if (maybe) count_maybe(CNT_TABLE_FULL);
+      if (open) count_maybe(CNT_TABLE_FULL);
       else count_event(CNT_TABLE_FULL);
       return;
     }
     memset(entry, 0, sizeof *entry);
     entry->valid = 1;
-    entry->maybe = maybe;
+    entry->maybe = open;
     entry->mac = mac;
     entry->type = type;
-    if (maybe) count_maybe(CNT_NODE_ADDED);
+    if (open) count_maybe(CNT_NODE_ADDED);
     else count_event(CNT_NODE_ADDED);
   } else if (replace) {
     entry->type = type;
@@ -594,6 +613,7 @@ int bnt_model_nt_check(int by_mac, int index, long long mac, long long time_ps, 
   const entry_t *entry = NULL;
   int expected_index = 0;
   if (dont_care) return 0;
+  if (set_unsure[by_mac ? set_of((uint64_t)mac) : (index & 0xFF) / WAYS]) return 0;
   if (by_mac) {
     int found;
     entry = lookup((uint64_t)mac, &found);

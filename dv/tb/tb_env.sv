@@ -292,8 +292,22 @@ package tb_env_pkg;
                          ));
     endfunction
 
-    task automatic check_lre_counters(bit quiet = 1);
+    // The LRE counters count duplicate-table entries as they leave the table. A write of MODE
+    // with its present value flushes the table and counts every entry, so the comparison is
+    // exact. The write raises MODE_DONE, which is cleared again unless it was already set.
+    task automatic flush_lre_counts();
+      bit [31:0] irq;
+      bit [31:0] mode;
+      if (bnt_model_lre_held() == 0) return;
+      reg_read(REG_IRQ_STATUS, irq);
+      mode = 32'(bnt_model_mode_value());
+      set_mode(int'(mode[1:0]), int'(mode[6:4]), mode[8]);
+      if (!irq[0]) reg_write(REG_IRQ_STATUS, 32'h1);
+    endtask
+
+    task automatic check_lre_counters(bit quiet = 1, bit flush = 1);
       bit [31:0] value;
+      if (flush) flush_lre_counts();
       bnt_model_time($time);
       for (int port = 0; port < 3; port++)
       for (int k = 0; k < 4; k++) begin

@@ -73,6 +73,8 @@ package tb_pkg;
   import "DPI-C" function int unsigned bnt_model_irq_node(output int unsure);
   import "DPI-C" function int bnt_model_unmatched(input int port);
   import "DPI-C" function void bnt_model_dump(input int port);
+  import "DPI-C" function int bnt_model_lre_held();
+  import "DPI-C" function int bnt_model_mode_value();
 
   // ---------------------------------------------------------------------------
   // CONSTANTS
@@ -92,6 +94,7 @@ package tb_pkg;
   localparam int FL_ANY_INPORT = 16;
   localparam int FL_MAYBE_BAD = 32;
   localparam int FL_LINK_UNSURE = 64;
+  localparam int FL_UNDERRUN = 128;
   localparam int FL_UNSURE = FL_CUT_UNKNOWN | FL_LOSSY | FL_MAYBE_BAD;
 
   localparam int MODE_DANH = 0;
@@ -454,7 +457,8 @@ package tb_pkg;
     ERR_ABORT,
     ERR_NO_SOF,
     ERR_NO_LAST,
-    ERR_TKEEP
+    ERR_TKEEP,
+    ERR_CLOCK_PAUSE
   } err_e;
 
   class tb_frame;
@@ -680,6 +684,12 @@ package tb_pkg;
 
       for (int i = count; i < octets.size(); i++) begin
         if (frame.err == ERR_CLOCK_STOP && i == frame.err_at) break;
+        // The receive clock stands still for stop_ps and the frame then goes on to a good end
+        if (frame.err == ERR_CLOCK_PAUSE && i == frame.err_at) begin
+          vif.rx_stop = 1;
+          #(frame.stop_ps);
+          vif.rx_stop = 0;
+        end
         if (frame.err == ERR_LINK_CUT && i == frame.err_at) vif.link_up = 0;
         if (frame.err == ERR_LINK_CUT && i == frame.err_at + 4) break;
         rx_byte(octets[i], 1, frame.err == ERR_RXER && i == frame.err_at);

@@ -41,6 +41,7 @@ package tb_ptp_pkg;
   import "DPI-C" function longint bnt_ptp_link_delay(input int port);
   import "DPI-C" function int bnt_ptp_link_delay_valid(input int port);
   import "DPI-C" function longint bnt_ptp_counter(input int k);
+  import "DPI-C" function longint bnt_ptp_counter_slack(input int k);
   import "DPI-C" function void bnt_ptp_reset_stats();
 
   localparam int STAT_COUNT = 0;
@@ -54,6 +55,11 @@ package tb_ptp_pkg;
   localparam int STAT_PDELAY_LOST = 8;
   localparam int STAT_FU_COUNT = 9;
   localparam int STAT_CUT_COUNT = 10;
+  localparam int STAT_TUSER_PORT_COUNT = 11;
+  localparam int STAT_TUSER_PORT_SUM = 12;
+  localparam int STAT_TUSER_PORT_SQUARES = 13;
+  localparam int STAT_TUSER_PORT_MIN = 14;
+  localparam int STAT_TUSER_PORT_MAX = 15;
 
   // ---------------------------------------------------------------------------
   // REGISTERS
@@ -632,12 +638,15 @@ package tb_ptp_pkg;
   task automatic ptp_check_counters(tb_env env, tb_ptp_checker residence);
     bit [31:0] value;
     longint expected;
+    longint slack;
     bnt_ptp_now($time);
     for (int k = 0; k <= PTP_CNT_PDELAY_LAST; k++) begin
       env.reg_read(REG_PTP_CNT + 4 * k, value);
       expected = bnt_ptp_counter(k);
-      if (expected >= 0 && longint'(value) != expected)
-        residence.fail($sformatf("PTP counter %0d reads %0d, model %0d", k, value, expected));
+      slack = bnt_ptp_counter_slack(k);
+      if (expected >= 0 && (longint'(value) < expected || longint'(value) > expected + slack))
+        residence.fail($sformatf("PTP counter %0d reads %0d, model %0d%s", k, value, expected,
+                                 slack != 0 ? $sformatf(" to %0d", expected + slack) : ""));
     end
   endtask
 
