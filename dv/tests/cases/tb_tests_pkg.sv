@@ -62,6 +62,10 @@ package tb_tests_pkg;
   `include "test_servo_gm_interlink.svh"
   `include "test_bmca_redbox.svh"
   `include "test_node_table.svh"
+  `include "test_cut_underrun.svh"
+  `include "test_cut_tx_reset.svh"
+  `include "test_cut_buffer_full.svh"
+  `include "test_ingress_ts.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -287,6 +291,30 @@ package tb_tests_pkg;
       end
       "bmca_redbox": begin
         test_bmca_redbox test = new();
+        return test;
+      end
+      "cut_underrun": begin
+        test_cut_underrun test = new();
+        return test;
+      end
+      "cut_tx_reset": begin
+        test_cut_tx_reset test = new();
+        return test;
+      end
+      "cut_buffer_full": begin
+        test_cut_buffer_full test = new();
+        return test;
+      end
+      "ingress_ts_1000": begin
+        test_ingress_ts test = new(SPEED_1000);
+        return test;
+      end
+      "ingress_ts_100": begin
+        test_ingress_ts test = new(SPEED_100);
+        return test;
+      end
+      "ingress_ts_10": begin
+        test_ingress_ts test = new(SPEED_10);
         return test;
       end
       default: return null;

@@ -1,0 +1,98 @@
+class test_cut_tx_reset extends tb_test;
+  localparam int FIRST_LEN = 300;
+  localparam int NEXT_LEN = 1500;
+  localparam longint BYTE_PS = 8000;
+  int seq = 200;
+
+  function bit is_key(bytes_t frame, bit [47:0] key_sa, bit [15:0] key_seq);
+    bit [47:0] sa;
+    if (frame.size() < 20) return 0;
+    for (int i = 0; i < 6; i++) sa = {sa[39:0], frame[6+i]};
+    return sa == key_sa && get16(frame, 12) == 16'h892F && get16(frame, 16) == key_seq;
+  endfunction
+
+  // Index of the copy of a key on B at or after start, -1 for none
+  function int find_b(int start, bit [47:0] key_sa, bit [15:0] key_seq);
+    for (int i = start; i < env.phy[PORT_B].out_log.size(); i++)
+      if (is_key(env.phy[PORT_B].out_log[i], key_sa, key_seq)) return i;
+    return -1;
+  endfunction
+
+  // B's transmit reset is asserted offset_ns after the SFD of a frame on A whose copy to B is cut
+  // through, so over the sweep the reset meets the copy before its decision, between its decision
+  // and its first read, and while it is sent. A long frame on A right after the reset must then
+  // be cut through again: its copy must start on B before the frame has ended on A.
+  task reset_case(int offset_ns, inout int lost, inout int late);
+    tb_frame first;
+    tb_frame next;
+    int b_start;
+    int cut_before;
+    int index;
+    longint out_ps;
+    longint end_ps;
+
+    b_start = env.phy[PORT_B].out_log.size();
+    cut_before = env.phy[PORT_B].cut_frames;
+    first = ring_frame(REMOTE_SA + 1, 16'(seq++), OTHER_DA, FIRST_LEN);
+    // A copy decided while B's crossing is inactive is not made, and then the frame may make no
+    // duplicate test
+    first.flags = FL_LOSSY | FL_LINK_UNSURE;
+    first.gap = 20;
+    env.send_ring(PORT_A, first);
+    while (first.sfd_in_ps == 0) #(1000);
+    #(longint'(offset_ns) * 1000 - ($time - first.sfd_in_ps));
+    bnt_model_tx_reset(PORT_B, 1);
+    env.pulse_reset(4, 40);
+    env.phy[PORT_A].wait_idle();
+    bnt_model_tx_reset(PORT_B, 0);
+    env.delay_ns(1000);
+    if (find_b(b_start, REMOTE_SA + 1, 16'(seq - 1)) < 0 &&
+        env.phy[PORT_B].cut_frames == cut_before)
+      lost++;
+
+    next = ring_frame(REMOTE_SA + 2, 16'(seq++), OTHER_DA, NEXT_LEN);
+    env.send_ring(PORT_A, next);
+    env.phy[PORT_A].wait_idle();
+    end_ps = $time;
+    env.drain(200, 3);
+    index = find_b(b_start, REMOTE_SA + 2, 16'(seq - 1));
+    if (index < 0) return;
+    out_ps = env.phy[PORT_B].sfd_out_log[index];
+    if (out_ps >= end_ps) begin
+      late++;
+      if (late == 1)
+        env.scoreboard.error($sformatf(
+                             "reset %0d ns after the SFD: the next frame left B %0d ns after its SFD on A, %0d ns after its end, so it was not cut through",
+                             offset_ns,
+                             (out_ps - next.sfd_in_ps) / 1000,
+                             (out_ps - end_ps) / 1000
+                             ));
+    end
+  endtask
+
+  task run();
+    int lost = 0;
+    int late = 0;
+    int cases = 0;
+    env.reset_all();
+    env.configure(MODE_DANH);
+    env.wait_reboot();
+    env.phy[PORT_B].cut_allowed = 1;
+
+    for (int offset_ns = 150; offset_ns <= 550; offset_ns += 5) begin
+      reset_case(offset_ns, lost, late);
+      cases++;
+    end
+    $display("%t %0d resets: %0d dropped the copy before it reached the wire, %0d times the next frame was not cut through",
+             $time, cases, lost, late);
+    if (lost == 0)
+      env.scoreboard.error("no reset dropped the cut-through copy before it reached the wire");
+    env.phy[PORT_B].cut_allowed = 0;
+
+    // Counters of copies cut by a reset are not pinned by the model
+    bnt_model_dont_care(port_counter(PORT_B, CNT_TX_FRAMES));
+    bnt_model_dont_care(port_counter(PORT_B, CNT_TX_TAIL_DROP));
+    bnt_model_dont_care(port_counter(PORT_B, CNT_TX_BAD));
+    env.check_counters(0);
+  endtask
+endclass
