@@ -898,18 +898,47 @@ static void own_refresh(expect_t *item) {
 // frees a copy's cells as it reads them and the model only when the copy has left, so the count
 // here is never below the node's, and a copy that fits here surely fits there.
 #define CELL_BYTES 128
+// A queue is ingress * 32 + transit * 16 + level, where the level is the priority, or PTP_LEVEL
+// for PTP messages, which have a queue of their own per egress port ahead of priority 7.
+#define QUEUES 128
+#define PTP_LEVEL 8
+#define PTP_SHARE_FRAMES 32
+#define PTP_SHARE_CELLS 32
+
+static int queue_of(int ingress, int transit, int cls, unsigned prio) {
+  int ptp = cls == BNT_CLS_PTP_EVENT || cls == BNT_CLS_PTP_GENERAL || cls == BNT_CLS_PDELAY;
+  return (ingress * 32 + transit * 16 + (ptp ? PTP_LEVEL : (int)prio)) & (QUEUES - 1);
+}
+
+// A PTP copy is checked both ways, against its own share and as priority 7, and priority 7
+// counts the PTP copies, so the answer holds whether or not PTP messages have a queue of their own.
 static int port_may_refuse(int port, int len, int queue) {
   const expect_list_t *list = &expects[port];
-  unsigned cells = (unsigned)(len + 10 + CELL_BYTES - 1) / CELL_BYTES;
+  unsigned own = (unsigned)(len + 10 + CELL_BYTES - 1) / CELL_BYTES;
+  unsigned cells = own;
   unsigned frames = 0;
+  unsigned ptp_cells = own;
+  unsigned ptp_frames = 0;
+  int level = queue & 15;
+  int top = level >= 7;
   // Priorities 0 to 6 stop 16 cells short of the limit, priority 7 may use all of it.
   const unsigned reserve = 16;
   unsigned cell_limit = regs.cell_limit;
-  if ((queue & 7) != 7) cell_limit = cell_limit > reserve ? cell_limit - reserve : 0;
+  if (!top) cell_limit = cell_limit > reserve ? cell_limit - reserve : 0;
   for (int i = 0; i < list->count; i++) {
-    cells += (unsigned)(list->items[i].len + 10 + CELL_BYTES - 1) / CELL_BYTES;
-    if ((list->items[i].queue & 63) == queue) frames++;
+    const expect_t *item = &list->items[i];
+    unsigned item_cells = (unsigned)(item->len + 10 + CELL_BYTES - 1) / CELL_BYTES;
+    cells += item_cells;
+    int same = (item->queue & ~15) == (queue & ~15) &&
+               (top ? (item->queue & 15) >= 7 : (item->queue & 15) == level);
+    if (same) frames++;
+    if ((item->queue & 15) == PTP_LEVEL) {
+      ptp_cells += item_cells;
+      ptp_frames++;
+    }
   }
+  if (level == PTP_LEVEL && (ptp_frames >= PTP_SHARE_FRAMES || ptp_cells > PTP_SHARE_CELLS))
+    return 1;
   return cells > cell_limit || frames >= regs.queue_limit;
 }
 
@@ -931,7 +960,8 @@ static int buffer_may_refuse(void) {
 static void expect_push(int port, const uint8_t *bytes, int len, int bad, int in_port, int cls,
                         int ingress, int transit, unsigned prio, int optional, int lossy) {
   expect_list_t *list = &expects[port];
-  if (!lossy && port_may_refuse(port, len, (ingress * 16 + transit * 8 + (int)prio) & 63)) {
+  int queue = queue_of(ingress, transit, cls, prio);
+  if (!lossy && port_may_refuse(port, len, queue)) {
     if (verbose) printf("bnt_model: port %d may be full, copy of %d bytes may be dropped\n", port, len);
     lossy = 1;
   }
@@ -945,7 +975,7 @@ static void expect_push(int port, const uint8_t *bytes, int len, int bad, int in
   item->bad = bad;
   item->in_port = in_port;
   item->cls = cls;
-  item->queue = ingress * 16 + transit * 8 + (int)prio;
+  item->queue = queue;
   item->optional = optional || force_optional;
   item->lossy = lossy;
   item->maybe_bad = maybe_bad_flag;
@@ -1239,6 +1269,12 @@ static void ring_in_hsr(ingress_t *in) {
              (mode == MODE_HSR_SAN && !is_multicast(parse->da) && proxy_has(parse->da));
   int forward = !sole && parse->cls != BNT_CLS_LINK_LOCAL && parse->cls != BNT_CLS_PDELAY &&
                 egress_usable(other) && parse->decided;
+  // A copy to a port in transmit reset is refused, so the frame counts a copy only when it is
+  // also delivered. The model does not know when the node saw the reset, so the copy is lossy.
+  int delivered = good && addressed(parse->da) && parse->cls != BNT_CLS_PDELAY &&
+                  !(mode == MODE_HSR_PRP && (parse->hsr_path >> 1) == regs.net_id) &&
+                  egress_usable(BNT_MODEL_PORT_C);
+  if (forward && tx_reset[other] && !delivered) lre_open = 1;
   if (forward) {
     int cut = regs.speed[0] == regs.speed[1];
     int cut_unknown = (in->flags & BNT_MODEL_FL_CUT_UNKNOWN) != 0;
@@ -1440,11 +1476,11 @@ static int node_table_takes(const ingress_t *in, int mode, int *prp) {
 }
 
 // A reset that cuts the frame makes it truncated, so the node table may not take it
-static void node_table_learn(const ingress_t *in, int prp) {
+static void node_table_learn(const ingress_t *in, int prp, int maybe) {
   const parse_t *parse = &in->parse;
   bnt_model_sup_learn(in->port, in->bytes, parse->len, parse->payload_offset,
                       parse->cls == BNT_CLS_SUPERVISION, parse->sa, prp, regs.own_mac,
-                      in->time_ps, (in->flags & BNT_MODEL_FL_MAYBE_BAD) != 0);
+                      in->time_ps, maybe || (in->flags & BNT_MODEL_FL_MAYBE_BAD) != 0);
 }
 
 // The node makes the duplicate requests of a frame between its header decision and shortly after
@@ -1642,15 +1678,19 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
   // The node table takes the frame whatever later becomes of it
   int prp = 0;
   int takes = node_table_takes(&in, regs.mode, &prp);
+  int either = 0;
   if (flags & BNT_MODEL_FL_MODE_UNSURE) {
+    // Taken under one of the two modes only, or with another node type: learned as a node the
+    // table may or may not hold
     int prp_before = 0;
     int takes_before = node_table_takes(&in, prev_mode, &prp_before);
     if (takes != takes_before || prp != prp_before) {
-      bnt_model_sup_unsure();
-      takes = 0;
+      either = 1;
+      if (!takes) prp = prp_before;
+      takes = 1;
     }
   }
-  if (takes) node_table_learn(&in, prp);
+  if (takes) node_table_learn(&in, prp, either);
 
   // Follow_Ups are consumed and two-step Syncs wait for theirs
   if (bnt_model_ptp_ingress(port, bytes, staged_len, in.good, time_ps, flags)) {
@@ -1690,11 +1730,12 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
     return 0;
   }
 
-  // A lossy frame that meets a full buffer may be dropped at admission, before any test. A
-  // frame whose only copy may find its egress down or in reset asks for no bit and makes no test.
+  // Whether the frame counts a copy is open when it may be dropped at admission (a lossy frame
+  // that meets a full buffer), when it may be cut by a reset and so not good, and when its only
+  // copy may find its egress down, so that it asks for no bit.
   lre_port = port;
   lre_open = ((flags & BNT_MODEL_FL_LOSSY) != 0 && buffer_may_refuse()) ||
-             (flags & BNT_MODEL_FL_LINK_UNSURE) != 0;
+             (flags & (BNT_MODEL_FL_LINK_UNSURE | BNT_MODEL_FL_MAYBE_BAD)) != 0;
   if (port == BNT_MODEL_PORT_C) {
     interlink_lsdu_check(&in);
     if (in.good) interlink_in(&in);
@@ -1741,17 +1782,17 @@ static int own_gap_matches(expect_t *item, int port, int bad, int in_port, int c
 // to a transmit reset.
 static int try_match_pass(int port, int bad, int in_port, int cls, int gap) {
   expect_list_t *list = &expects[port];
-  int blocked[64];
+  int blocked[QUEUES];
   memset(blocked, 0, sizeof blocked);
   for (int i = 0; i < list->count; i++) {
     expect_t *item = &list->items[i];
-    int queue = item->queue & 63;
+    int queue = item->queue & (QUEUES - 1);
     if (blocked[queue]) continue;
     if (gap ? own_gap_matches(item, port, bad, in_port, cls)
             : frame_matches(item, port, staged_len, bad, in_port, cls)) {
       // Earlier optional entries of this queue were skipped: they were dropped.
       for (int j = i - 1; j >= 0; j--) {
-        if ((list->items[j].queue & 63) != queue) continue;
+        if ((list->items[j].queue & (QUEUES - 1)) != queue) continue;
         if (list->items[j].lossy) lossy_dropped[port]++;
         if (verbose)
           printf("bnt_model: port %d skips entry %u of %d bytes\n", port, list->items[j].id,
@@ -1782,12 +1823,12 @@ static void describe_mismatch(int port, int len, int bad, int in_port, int cls) 
   expect_list_t *list = &expects[port];
   char heads[4096];
   int used = 0;
-  int seen_queue[64];
+  int seen_queue[QUEUES];
   memset(seen_queue, 0, sizeof seen_queue);
   heads[0] = 0;
   for (int i = 0; i < list->count && used < 3800; i++) {
     expect_t *item = &list->items[i];
-    int queue = item->queue & 63;
+    int queue = item->queue & (QUEUES - 1);
     if (seen_queue[queue]) continue;
     seen_queue[queue] = 1;
     int first = -1;
@@ -1809,11 +1850,11 @@ static void describe_mismatch(int port, int len, int bad, int in_port, int cls) 
 // wrong frame does not block its queue for every later one.
 static int consume_flag_mismatch(int port, int bad) {
   expect_list_t *list = &expects[port];
-  int seen_queue[64];
+  int seen_queue[QUEUES];
   memset(seen_queue, 0, sizeof seen_queue);
   for (int i = 0; i < list->count; i++) {
     expect_t *item = &list->items[i];
-    int queue = item->queue & 63;
+    int queue = item->queue & (QUEUES - 1);
     if (seen_queue[queue]) continue;
     seen_queue[queue] = 1;
     if (item->bad == bad) continue;
@@ -1835,10 +1876,10 @@ static int order_violation(int port, int in_port, int cls) {
   for (int i = 0; i < list->count; i++) {
     expect_t *item = &list->items[i];
     if (item->in_port < 0 || !frame_matches(item, port, staged_len, 0, in_port, cls)) continue;
-    int queue = item->queue & 63;
+    int queue = item->queue & (QUEUES - 1);
     for (int j = 0; j < i; j++) {
       const expect_t *ahead = &list->items[j];
-      if ((ahead->queue & 63) != queue || ahead->optional || ahead->lossy || ahead->in_port < 0)
+      if ((ahead->queue & (QUEUES - 1)) != queue || ahead->optional || ahead->lossy || ahead->in_port < 0)
         continue;
       say("port %d: frame of %d bytes from port %d left ahead of an earlier frame of its queue "
           "%d (%d bytes, entry %u)",

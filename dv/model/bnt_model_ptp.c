@@ -195,6 +195,7 @@ static long double stat_max[PORTS][PORTS];
 static long long tuser_count;
 static long double tuser_sum;
 static long double tuser_max;
+static long long tuser_skipped;
 static long long tuser_port_count[PORTS];
 static long double tuser_port_sum[PORTS];
 static long double tuser_port_squares[PORTS];
@@ -449,6 +450,7 @@ void bnt_ptp_reset_stats(void) {
   tuser_count = 0;
   tuser_sum = 0;
   tuser_max = 0;
+  tuser_skipped = 0;
   memset(tuser_port_count, 0, sizeof tuser_port_count);
   memset(tuser_port_sum, 0, sizeof tuser_port_sum);
   memset(tuser_port_squares, 0, sizeof tuser_port_squares);
@@ -795,8 +797,28 @@ static int check_error(const char *what, int in_port, int out_port, const view_t
   return 0;
 }
 
+// A step between the SFD-in instant and its capture (two receive cycles and up to three core
+// cycles later) is not taken off, so the timestamp lies on the stepped time line, which the time
+// of day read at the SFD does not show. Such a frame is counted and not compared.
+#define STEP_MARGIN_PS 40000LL
+
+static int step_in_capture(const record_t *record) {
+  long long cycle_ps = 0;
+  if (record->port < RING_PORTS)
+    cycle_ps = regs.speed[record->port] == 2 ? 400000 : (regs.speed[record->port] == 1 ? 40000 : 8000);
+  for (int i = 0; i < step_count; i++)
+    if (steps[i] >= record->sfd_ps - STEP_MARGIN_PS &&
+        steps[i] <= record->sfd_ps + 2 * cycle_ps + STEP_MARGIN_PS)
+      return 1;
+  return 0;
+}
+
 static int check_tuser(const record_t *record, int in_sec, int in_ns) {
   if (!record->tod_valid) return 0;
+  if (step_in_capture(record)) {
+    tuser_skipped++;
+    return 0;
+  }
   long double period = 65536.0L * 1.0e9L;
   long double expected = record->tod_ns - (long double)regs.rx_lat[record->port] / UNIT_NS;
   long double seen = (long double)(unsigned)in_sec * 1.0e9L + (long double)(unsigned)in_ns;
@@ -1266,6 +1288,7 @@ long long bnt_ptp_stat(int kind, int in_port, int out_port) {
       return (long long)(tuser_port_squares[in_port] * 1000000.0L);
     case BNT_PTP_STAT_TUSER_PORT_MIN: return (long long)(tuser_port_min[in_port] * 1000.0L);
     case BNT_PTP_STAT_TUSER_PORT_MAX: return (long long)(tuser_port_max[in_port] * 1000.0L);
+    case BNT_PTP_STAT_TUSER_SKIPPED: return tuser_skipped;
     default: return 0;
   }
 }
@@ -1289,8 +1312,9 @@ long long bnt_ptp_counter(int k) {
 long long bnt_ptp_counter_slack(int k) {
   if (k == CNT_GEN_FRAMES) return fu_open + gen_open;
   for (int port = 0; port < RING_PORTS; port++) {
-    if (k == BNT_CNT_PDELAY_RESP(port)) return resp_open[port];
-    if (k == BNT_CNT_PDELAY_REQ(port) || k == BNT_CNT_PDELAY_LOST(port)) return req_open[port];
+    if (k == (int)BNT_CNT_PDELAY_RESP(port)) return resp_open[port];
+    if (k == (int)BNT_CNT_PDELAY_REQ(port) || k == (int)BNT_CNT_PDELAY_LOST(port))
+      return req_open[port];
   }
   return 0;
 }

@@ -59,6 +59,8 @@ void bnt_ptp_reset_stats(void);
 #define BNT_PTP_STAT_TUSER_PORT_SQUARES 13
 #define BNT_PTP_STAT_TUSER_PORT_MIN 14
 #define BNT_PTP_STAT_TUSER_PORT_MAX 15
+// deliveries whose ingress time a step near the SFD left uncompared
+#define BNT_PTP_STAT_TUSER_SKIPPED 16
 
 #ifdef __cplusplus
 }

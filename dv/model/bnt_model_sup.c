@@ -78,7 +78,6 @@ typedef struct {
 static entry_t table[ENTRIES];
 static uint32_t counters[NODE_COUNTERS];
 static uint32_t slack[NODE_COUNTERS];
-static int dont_care;
 static int set_unsure[SETS];  // the set holds or held a node that a reset may have cut
 static unsigned irq_set;
 static unsigned irq_unsure;
@@ -343,7 +342,6 @@ void bnt_model_sup_reset(long long time_ps) {
   memset(counters, 0, sizeof counters);
   memset(slack, 0, sizeof slack);
   memset(set_unsure, 0, sizeof set_unsure);
-  dont_care = 0;
   irq_set = 0;
   irq_unsure = 0;
   tick_cycles = 384000;
@@ -366,7 +364,6 @@ void bnt_model_sup_reset(long long time_ps) {
 void bnt_model_sup_clear_counters(void) {
   memset(counters, 0, sizeof counters);
   memset(slack, 0, sizeof slack);
-  dont_care = 0;
 }
 
 void bnt_model_sup_reg_write(unsigned addr, unsigned value, unsigned mask, long long time_ps) {
@@ -408,8 +405,6 @@ void bnt_model_sup_advance(long long time_ps, const bnt_sup_state_t *state) {
     }
   }
 }
-
-void bnt_model_sup_unsure(void) { dont_care = 1; }
 
 // A frame that a reset may have cut (maybe) is learned only as an optional node. Its set is then
 // open: the ways of its nodes, and whether a new node is added or finds the set full. Nodes that
@@ -486,12 +481,12 @@ int bnt_model_sup_counter(unsigned addr, uint32_t *value, uint32_t *extra) {
       if (table[i].valid && table[i].maybe) (*extra)++;
       else count += (uint32_t)table[i].valid;
     }
-    *value = dont_care ? 0xFFFFFFFFu : count;
+    *value = count;
     return 1;
   }
   for (int k = 0; k < NODE_COUNTERS; k++)
     if (addr == REG_NODE_CNT(k)) {
-      *value = dont_care && k != CNT_SUP_SENT ? 0xFFFFFFFFu : counters[k];
+      *value = counters[k];
       *extra = slack[k];
       return 1;
     }
@@ -612,7 +607,6 @@ int bnt_model_nt_check(int by_mac, int index, long long mac, long long time_ps, 
                        int mac_lo, int mac_hi, int count_a, int count_b, int age_a, int age_b) {
   const entry_t *entry = NULL;
   int expected_index = 0;
-  if (dont_care) return 0;
   if (set_unsure[by_mac ? set_of((uint64_t)mac) : (index & 0xFF) / WAYS]) return 0;
   if (by_mac) {
     int found;
@@ -686,6 +680,5 @@ int bnt_model_nt_mac(int index, long long *mac) {
 // IRQ_STATUS bits 14 to 17 that must be set, and in *unsure those that may be set either way
 unsigned bnt_model_irq_node(int *unsure) {
   *unsure = (int)irq_unsure;
-  if (dont_care) *unsure = 0xF << IRQ_NODE_ADDED;
   return irq_set & ~(unsigned)*unsure;
 }

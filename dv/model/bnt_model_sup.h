@@ -27,7 +27,6 @@ void bnt_model_sup_reg_write(unsigned addr, unsigned value, unsigned mask, long 
 void bnt_model_sup_advance(long long time_ps, const bnt_sup_state_t *state);
 void bnt_model_sup_learn(int port, const uint8_t *bytes, int len, int body, int supervision,
                          uint64_t sa, int prp, uint64_t own_mac, long long time_ps, int maybe);
-void bnt_model_sup_unsure(void);
 int bnt_model_sup_claim(int port, const uint8_t *bytes, int len, uint64_t own_mac,
                         long long time_ps, char *message, int message_size);
 int bnt_model_sup_counter(unsigned addr, uint32_t *value, uint32_t *slack);

@@ -60,6 +60,7 @@ package tb_ptp_pkg;
   localparam int STAT_TUSER_PORT_SQUARES = 13;
   localparam int STAT_TUSER_PORT_MIN = 14;
   localparam int STAT_TUSER_PORT_MAX = 15;
+  localparam int STAT_TUSER_SKIPPED = 16;
 
   // ---------------------------------------------------------------------------
   // REGISTERS
@@ -589,6 +590,9 @@ package tb_ptp_pkg;
         $display("TUSER %s count %0d mean_ns %0.3f max_ns %0.3f", tag, count,
                  bnt_ptp_stat(STAT_TUSER_SUM, 0, 0) / 1000.0 / count,
                  bnt_ptp_stat(STAT_TUSER_MAX_ABS, 0, 0) / 1000.0);
+      if (bnt_ptp_stat(STAT_TUSER_SKIPPED, 0, 0) != 0)
+        $display("TUSER %s %0d deliveries not compared, a step fell between their SFD and its capture",
+                 tag, bnt_ptp_stat(STAT_TUSER_SKIPPED, 0, 0));
       $display("WINDOW %s checked %0d departures", tag, bnt_ptp_stat(STAT_WINDOW_COUNT, 0, 0));
       if (total < min_checks)
         fail($sformatf("only %0d event messages checked, at least %0d expected", total,
