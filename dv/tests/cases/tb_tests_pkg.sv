@@ -66,6 +66,7 @@ package tb_tests_pkg;
   `include "test_cut_tx_reset.svh"
   `include "test_cut_buffer_full.svh"
   `include "test_ingress_ts.svh"
+  `include "test_cut_reservation.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -315,6 +316,10 @@ package tb_tests_pkg;
       end
       "ingress_ts_10": begin
         test_ingress_ts test = new(SPEED_10);
+        return test;
+      end
+      "cut_reservation": begin
+        test_cut_reservation test = new();
         return test;
       end
       default: return null;

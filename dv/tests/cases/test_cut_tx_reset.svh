@@ -21,10 +21,14 @@ class test_cut_tx_reset extends tb_test;
   // B's transmit reset is asserted offset_ns after the SFD of a frame on A whose copy to B is cut
   // through, so over the sweep the reset meets the copy before its decision, between its decision
   // and its first read, and while it is sent. A long frame on A right after the reset must then
-  // be cut through again: its copy must start on B before the frame has ended on A.
+  // be cut through again: its copy must start on B before the frame has ended on A. A second copy
+  // of the first frame must then leave B good exactly when the first did not.
   task reset_case(int offset_ns, inout int lost, inout int late);
     tb_frame first;
     tb_frame next;
+    tb_frame again;
+    bit [15:0] first_seq;
+    int good;
     int b_start;
     int cut_before;
     int index;
@@ -33,7 +37,8 @@ class test_cut_tx_reset extends tb_test;
 
     b_start = env.phy[PORT_B].out_log.size();
     cut_before = env.phy[PORT_B].cut_frames;
-    first = ring_frame(REMOTE_SA + 1, 16'(seq++), OTHER_DA, FIRST_LEN);
+    first_seq = 16'(seq++);
+    first = ring_frame(REMOTE_SA + 1, first_seq, OTHER_DA, FIRST_LEN);
     // A copy decided while B's crossing is inactive is not made, and then the frame may make no
     // duplicate test
     first.flags = FL_LOSSY | FL_LINK_UNSURE;
@@ -46,7 +51,7 @@ class test_cut_tx_reset extends tb_test;
     env.phy[PORT_A].wait_idle();
     bnt_model_tx_reset(PORT_B, 0);
     env.delay_ns(1000);
-    if (find_b(b_start, REMOTE_SA + 1, 16'(seq - 1)) < 0 &&
+    if (find_b(b_start, REMOTE_SA + 1, first_seq) < 0 &&
         env.phy[PORT_B].cut_frames == cut_before)
       lost++;
 
@@ -55,6 +60,20 @@ class test_cut_tx_reset extends tb_test;
     env.phy[PORT_A].wait_idle();
     end_ps = $time;
     env.drain(200, 3);
+    // X never left B good unless its copy was sent whole, so a second copy must then reach B
+    again = copy_frame(first);
+    again.gap = 20;
+    env.send_ring(PORT_A, again);
+    env.phy[PORT_A].wait_idle();
+    env.drain(200, 3);
+    good = 0;
+    for (int i = b_start; i < env.phy[PORT_B].out_log.size(); i++)
+      if (is_key(env.phy[PORT_B].out_log[i], REMOTE_SA + 1, first_seq) && !env.phy[PORT_B].bad_log[i])
+        good++;
+    if (good != 1)
+      env.scoreboard.error($sformatf("reset %0d ns after the SFD: seq %0d left B good %0d times, expected once",
+                                     offset_ns, first_seq, good));
+
     index = find_b(b_start, REMOTE_SA + 2, 16'(seq - 1));
     if (index < 0) return;
     out_ps = env.phy[PORT_B].sfd_out_log[index];
