@@ -407,7 +407,6 @@ static void lre_copy(dup_entry_t *entry) {
     return;
   }
   if (entry->copies[port] < COPY_MAX) entry->copies[port]++;
-  else if (entry->extra[port] > 0) entry->extra[port]--;
 }
 
 /* DUPLICATE TABLE */
@@ -498,8 +497,6 @@ static int dup_age(const dup_entry_t *entry) {
   if (entry->revive && state != AGE_DEAD) state = AGE_UNSURE;
   return state;
 }
-
-static int dup_age(const dup_entry_t *entry);
 
 // An allocation whose four candidate ways may all hold live keys evicts one of them, which then
 // counts early, and its later copies start an entry of their own.
