@@ -47,8 +47,6 @@ class test_cut_buffer_full extends tb_test;
     tb_frame frame;
     int admitted;
     int again;
-    bit [31:0] lre_before[4];
-    bit [31:0] lre_after[4];
     bit [31:0] drops;
     int out_start;
     longint end_ps;
@@ -74,7 +72,6 @@ class test_cut_buffer_full extends tb_test;
     env.sink.hold = 1;
     fill(admitted - 1, again);
     env.delay_ns(2000);
-    for (int k = 0; k < 4; k++) env.reg_read(lre_counter(PORT_A, k), lre_before[k]);
     frame = ring_frame(REMOTE_SA + 4, 16'(seq++), OTHER_DA, 1000);
     out_start = env.phy[PORT_B].out_log.size();
     env.send_ring(PORT_A, frame);
@@ -86,14 +83,12 @@ class test_cut_buffer_full extends tb_test;
     else
       $display("%t frame from A left B %s", $time,
                env.phy[PORT_B].sfd_out_log[out_start] < end_ps ? "cut through" : "store-and-forward");
-    for (int k = 0; k < 4; k++) env.reg_read(lre_counter(PORT_A, k), lre_after[k]);
     env.reg_read(port_counter(PORT_A, CNT_RX_ADM_DROP), drops);
-    $display("%t frame from A with a full buffer: RX_ADM_DROP %0d, LRE_UNIQUE +%0d, LRE_DUPLICATE +%0d, LRE_MULTI +%0d",
-             $time, drops, lre_after[LRE_UNIQUE] - lre_before[LRE_UNIQUE],
-             lre_after[LRE_DUPLICATE] - lre_before[LRE_DUPLICATE], lre_after[LRE_MULTI] - lre_before[LRE_MULTI]);
     if (drops != 0) env.scoreboard.error("the frame from A was not admitted, so the case was missed");
     release_sink();
     env.sink.hold = 0;
+
+    // The check flushes the duplicate table, so the frame from A counts its one copy there
     env.check_counters(0);
   endtask
 endclass

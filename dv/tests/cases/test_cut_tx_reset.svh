@@ -1,7 +1,6 @@
 class test_cut_tx_reset extends tb_test;
   localparam int FIRST_LEN = 300;
   localparam int NEXT_LEN = 1500;
-  localparam longint BYTE_PS = 8000;
   int seq = 200;
 
   function bit is_key(bytes_t frame, bit [47:0] key_sa, bit [15:0] key_seq);
@@ -60,7 +59,7 @@ class test_cut_tx_reset extends tb_test;
     env.phy[PORT_A].wait_idle();
     end_ps = $time;
     env.drain(200, 3);
-    // X never left B good unless its copy was sent whole, so a second copy must then reach B
+    // The first frame left B good only if its copy was sent whole, else its second copy must leave
     again = copy_frame(first);
     again.gap = 20;
     env.send_ring(PORT_A, again);
