@@ -670,6 +670,9 @@ int bnt_model_nt_check(int by_mac, int index, long long mac, long long time_ps, 
   return 0;
 }
 
+// Whether the set of a MAC is open, so that its entries are not checked
+int bnt_model_nt_open(long long mac) { return set_unsure[set_of((uint64_t)mac)]; }
+
 // MAC of a valid entry, for tests that walk the table
 int bnt_model_nt_mac(int index, long long *mac) {
   if (index < 0 || index >= ENTRIES || !table[index].valid) return 0;

@@ -38,6 +38,7 @@ long long bnt_model_tick_time(long long after_ps, int ahead);
 int bnt_model_nt_check(int by_mac, int index, long long mac, long long time_ps, int status,
                        int mac_lo, int mac_hi, int count_a, int count_b, int age_a, int age_b);
 int bnt_model_nt_mac(int index, long long *mac);
+int bnt_model_nt_open(long long mac);
 unsigned bnt_model_irq_node(int *unsure);
 
 #ifdef __cplusplus

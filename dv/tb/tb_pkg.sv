@@ -70,6 +70,7 @@ package tb_pkg;
     input int index,
     output longint mac
   );
+  import "DPI-C" function int bnt_model_nt_open(input longint mac);
   import "DPI-C" function int unsigned bnt_model_irq_node(output int unsure);
   import "DPI-C" function int bnt_model_unmatched(input int port);
   import "DPI-C" function void bnt_model_dump(input int port);

@@ -67,6 +67,7 @@ package tb_tests_pkg;
   `include "test_cut_buffer_full.svh"
   `include "test_ingress_ts.svh"
   `include "test_cut_reservation.svh"
+  `include "test_nt_resume.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -320,6 +321,10 @@ package tb_tests_pkg;
       end
       "cut_reservation": begin
         test_cut_reservation test = new();
+        return test;
+      end
+      "nt_resume": begin
+        test_nt_resume test = new();
         return test;
       end
       default: return null;
