@@ -68,6 +68,7 @@ package tb_tests_pkg;
   `include "test_ingress_ts.svh"
   `include "test_cut_reservation.svh"
   `include "test_nt_resume.svh"
+  `include "test_pdelay_tx_reset.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -325,6 +326,10 @@ package tb_tests_pkg;
       end
       "nt_resume": begin
         test_nt_resume test = new();
+        return test;
+      end
+      "pdelay_tx_reset": begin
+        test_pdelay_tx_reset test = new();
         return test;
       end
       default: return null;
