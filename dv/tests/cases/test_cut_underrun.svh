@@ -30,6 +30,8 @@ class test_cut_underrun extends tb_test;
     string name;
     name = $sformatf("%s Mb/s, pause %0d ns at byte %0d", speed_names[speed], pause_ns, pause_at);
     if (env.gmii[0].speed != speed || env.gmii[1].speed != speed) env.set_speeds(speed, speed);
+    // Predictions left by a failed case would block the queues of this one
+    bnt_model_flush_expect();
     env.reg_write(REG_CTRL, 1);
     env.reg_read(port_counter(PORT_B, CNT_TX_UNDERRUN), counts_before[0]);
     env.reg_read(port_counter(PORT_B, CNT_TX_BAD), counts_before[1]);
@@ -87,8 +89,11 @@ class test_cut_underrun extends tb_test;
     // from a pause the copy survives to one that the stall timeout ends.
     for (int pause_ns = 150; pause_ns <= 250; pause_ns += 10)
       underrun_case(SPEED_1000, 600, 200, pause_ns, reached);
-    for (int pause_ns = 1900; pause_ns <= 2550; pause_ns += 50)
+    for (int pause_ns = 1900; pause_ns <= 2500; pause_ns += 100)
       underrun_case(SPEED_100, 600, 200, pause_ns, reached);
+    // Only a narrow band of pauses runs the copy dry without a stall timeout after it
+    for (int pause_ns = 1960; pause_ns <= 2010; pause_ns += 5)
+      underrun_case(SPEED_100, 600, 300, pause_ns, reached);
     for (int pause_ns = 15000; pause_ns <= 25000; pause_ns += 2000)
       underrun_case(SPEED_10, 100, 40, pause_ns, reached);
     $display("%t %0d copies underran without TX_BAD", $time, reached);
