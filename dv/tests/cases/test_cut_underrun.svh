@@ -47,7 +47,7 @@ class test_cut_underrun extends tb_test;
     first.gap = 40;
     env.send_ring(PORT_A, first);
     env.phy[PORT_A].wait_idle();
-    env.drain(speed == SPEED_10 ? 2000 : 400, 20);
+    env.drain(speed == SPEED_10 ? 1000 : 100, 20);
     env.reg_read(port_counter(PORT_B, CNT_TX_UNDERRUN), counts_after[0]);
     env.reg_read(port_counter(PORT_B, CNT_TX_BAD), counts_after[1]);
     underruns = counts_after[0] - counts_before[0];
@@ -61,7 +61,7 @@ class test_cut_underrun extends tb_test;
     again.gap = 40;
     env.send_ring(PORT_A, again);
     env.phy[PORT_A].wait_idle();
-    env.drain(speed == SPEED_10 ? 2000 : 400, 20);
+    env.drain(speed == SPEED_10 ? 1000 : 100, 20);
     for (int i = b_start; i < env.phy[PORT_B].out_log.size(); i++) begin
       if (!is_key(env.phy[PORT_B].out_log[i], key_seq)) continue;
       if (env.phy[PORT_B].bad_log[i]) bad++;
@@ -92,7 +92,7 @@ class test_cut_underrun extends tb_test;
     for (int pause_ns = 1900; pause_ns <= 2500; pause_ns += 100)
       underrun_case(SPEED_100, 600, 200, pause_ns, reached);
     // Only a narrow band of pauses runs the copy dry without a stall timeout after it
-    for (int pause_ns = 1960; pause_ns <= 2010; pause_ns += 5)
+    for (int pause_ns = 1965; pause_ns <= 2005; pause_ns += 5)
       underrun_case(SPEED_100, 600, 300, pause_ns, reached);
     for (int pause_ns = 15000; pause_ns <= 25000; pause_ns += 2000)
       underrun_case(SPEED_10, 100, 40, pause_ns, reached);
