@@ -27,7 +27,6 @@ void bnt_model_sup_reg_write(unsigned addr, unsigned value, unsigned mask, long 
 void bnt_model_sup_advance(long long time_ps, const bnt_sup_state_t *state);
 void bnt_model_sup_learn(int port, const uint8_t *bytes, int len, int body, int supervision,
                          uint64_t sa, int prp, uint64_t own_mac, long long time_ps, int maybe);
-void bnt_model_sup_unsure(void);
 int bnt_model_sup_claim(int port, const uint8_t *bytes, int len, uint64_t own_mac,
                         long long time_ps, char *message, int message_size);
 int bnt_model_sup_counter(unsigned addr, uint32_t *value, uint32_t *slack);
@@ -39,6 +38,7 @@ long long bnt_model_tick_time(long long after_ps, int ahead);
 int bnt_model_nt_check(int by_mac, int index, long long mac, long long time_ps, int status,
                        int mac_lo, int mac_hi, int count_a, int count_b, int age_a, int age_b);
 int bnt_model_nt_mac(int index, long long *mac);
+int bnt_model_nt_open(long long mac);
 unsigned bnt_model_irq_node(int *unsure);
 
 #ifdef __cplusplus

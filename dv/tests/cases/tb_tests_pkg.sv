@@ -62,8 +62,18 @@ package tb_tests_pkg;
   `include "test_servo_gm_interlink.svh"
   `include "test_bmca_redbox.svh"
   `include "test_node_table.svh"
+<<<<<<< HEAD
   `include "test_ptp_sup_load.svh"
   `include "test_time_reaim.svh"
+=======
+  `include "test_cut_underrun.svh"
+  `include "test_cut_tx_reset.svh"
+  `include "test_cut_buffer_full.svh"
+  `include "test_ingress_ts.svh"
+  `include "test_cut_reservation.svh"
+  `include "test_nt_resume.svh"
+  `include "test_pdelay_tx_reset.svh"
+>>>>>>> model
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -291,12 +301,49 @@ package tb_tests_pkg;
         test_bmca_redbox test = new();
         return test;
       end
+<<<<<<< HEAD
       "ptp_sup_load": begin
         test_ptp_sup_load test = new();
         return test;
       end
       "time_reaim": begin
         test_time_reaim test = new();
+=======
+      "cut_underrun": begin
+        test_cut_underrun test = new();
+        return test;
+      end
+      "cut_tx_reset": begin
+        test_cut_tx_reset test = new();
+        return test;
+      end
+      "cut_buffer_full": begin
+        test_cut_buffer_full test = new();
+        return test;
+      end
+      "ingress_ts_1000": begin
+        test_ingress_ts test = new(SPEED_1000);
+        return test;
+      end
+      "ingress_ts_100": begin
+        test_ingress_ts test = new(SPEED_100);
+        return test;
+      end
+      "ingress_ts_10": begin
+        test_ingress_ts test = new(SPEED_10);
+        return test;
+      end
+      "cut_reservation": begin
+        test_cut_reservation test = new();
+        return test;
+      end
+      "nt_resume": begin
+        test_nt_resume test = new();
+        return test;
+      end
+      "pdelay_tx_reset": begin
+        test_pdelay_tx_reset test = new();
+>>>>>>> model
         return test;
       end
       default: return null;
