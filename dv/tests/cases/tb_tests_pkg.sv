@@ -62,10 +62,8 @@ package tb_tests_pkg;
   `include "test_servo_gm_interlink.svh"
   `include "test_bmca_redbox.svh"
   `include "test_node_table.svh"
-<<<<<<< HEAD
   `include "test_ptp_sup_load.svh"
   `include "test_time_reaim.svh"
-=======
   `include "test_cut_underrun.svh"
   `include "test_cut_tx_reset.svh"
   `include "test_cut_buffer_full.svh"
@@ -73,7 +71,6 @@ package tb_tests_pkg;
   `include "test_cut_reservation.svh"
   `include "test_nt_resume.svh"
   `include "test_pdelay_tx_reset.svh"
->>>>>>> model
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -301,14 +298,14 @@ package tb_tests_pkg;
         test_bmca_redbox test = new();
         return test;
       end
-<<<<<<< HEAD
       "ptp_sup_load": begin
         test_ptp_sup_load test = new();
         return test;
       end
       "time_reaim": begin
         test_time_reaim test = new();
-=======
+        return test;
+      end
       "cut_underrun": begin
         test_cut_underrun test = new();
         return test;
@@ -343,7 +340,6 @@ package tb_tests_pkg;
       end
       "pdelay_tx_reset": begin
         test_pdelay_tx_reset test = new();
->>>>>>> model
         return test;
       end
       default: return null;
