@@ -64,6 +64,8 @@ package tb_tests_pkg;
   `include "test_node_table.svh"
   `include "test_ptp_sup_load.svh"
   `include "test_time_reaim.svh"
+  `include "test_tc_runt_reuse.svh"
+  `include "test_reset_cover.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -297,6 +299,22 @@ package tb_tests_pkg;
       end
       "time_reaim": begin
         test_time_reaim test = new();
+        return test;
+      end
+      "tc_runt_reuse": begin
+        test_tc_runt_reuse test = new();
+        return test;
+      end
+      "reset_cover": begin
+        test_reset_cover test = new();
+        return test;
+      end
+      "irq_pins": begin
+        test_irq_pins test = new();
+        return test;
+      end
+      "irq_underrun": begin
+        test_irq_underrun test = new();
         return test;
       end
       default: return null;

@@ -1746,6 +1746,215 @@ class test_reg_map extends tb_test;
     clear_irq();
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // BUFFER, TIMESTAMP AND PTP INTERRUPTS FROM THE PINS
+  // ---------------------------------------------------------------------------
+  // Several bits that one event raises together: each must read 1, each W1C with its own byte
+  // strobe must leave the others, and the last goes through the full check
+  task automatic expect_irq_group(int bits[$], string what);
+    bit [31:0] status;
+    idle(200);
+    rd(addr_of("IRQ_STATUS"), status);
+    foreach (bits[n]) expect_field(addr_of("IRQ_STATUS"), irq_names[bits[n]], 1, status[bits[n]], what);
+    foreach (bits[n]) begin
+      if (!status[bits[n]]) continue;
+      if (n == bits.size() - 1) begin
+        check_w1c_keeps(bits[n], what);
+        check_irq_output(bits[n], what);
+      end else begin
+        check_irq_output(bits[n], what);
+      end
+    end
+  endtask
+
+  // Waits up to `limit_us` for every bit of the mask to read 1
+  task automatic wait_irq(bit [31:0] mask, int limit_us, string what);
+    bit [31:0] status;
+    longint until_ps = $time + longint'(limit_us) * 1_000_000;
+    do begin
+      idle(2000);
+      rd(addr_of("IRQ_STATUS"), status);
+    end while ((status & mask) != mask && $time < until_ps);
+    if ((status & mask) != mask)
+      error($sformatf("%s: IRQ_STATUS %h after %0d us, bits %h expected", what, status, limit_us, mask));
+  endtask
+
+  task automatic ptp_frame(int port, int msg, bit two_step, bit [15:0] seq_id);
+    tb_ptp_msg m = new();
+    tb_frame frame;
+    m.msg = msg;
+    m.two_step = two_step;
+    m.seq = seq_id;
+    m.src = {64'h0200_00FF_FE00_7001, 16'h1};
+    m.sa = 48'h0200_0000_7001;
+    m.ts = ptp_time(1_000_000);
+    frame = new(build_ptp(m));
+    send_ring(port, frame);
+  endtask
+
+  task automatic raise_underrun();
+    bit [31:0] value;
+    write_full(addr_of("MAC_LO"), env.own_mac[31:0]);
+    write_full(addr_of("MAC_HI"), {16'h0, env.own_mac[47:32]});
+    write_full(addr_of("FILTER_CTRL"), 32'h2);
+    set_mode(MODE_DANH);
+    clear_irq();
+
+    // UNDERRUN: a Sync cut to four words on A is cut through to the idle B. Its context entry
+    // never becomes ready, because the frame ends inside the PTP header, so its copy runs dry in
+    // front of the patch word.
+    begin
+      tb_ptp_msg m = new();
+      bytes_t bytes;
+      bit [31:0] fcs;
+      m.msg = MSG_SYNC;
+      m.seq = 16'h0700;
+      m.src = {64'h0200_00FF_FE00_7001, 16'h1};
+      m.sa = 48'h0200_0000_7001;
+      m.hsr = 1;
+      m.hsr_seq = 16'h0700;
+      bytes = build_ptp(m);
+      while (bytes.size() > 32) void'(bytes.pop_back());
+      fcs = crc32(bytes, bytes.size());
+      for (int i = 0; i < 4; i++) bytes.push_back(fcs[8*i+:8]);
+      env.phy[0].idle(40);
+      repeat (7) env.phy[0].rx_byte(8'h55, 1, 0);
+      env.phy[0].rx_byte(8'hD5, 1, 0);
+      foreach (bytes[i]) env.phy[0].rx_byte(bytes[i], 1, 0);
+      env.phy[0].rx_cycle(8'h00, 0, 0);
+      env.phy[0].idle_bytes = 1;
+      idle(2000);
+    end
+    expect_count("B.TX_UNDERRUN", "a Sync runt of four words cut through from A to B");
+    expect_irq(4, "a Sync runt of four words cut through from A to B");
+    idle(4000);
+    clear_irq();
+  endtask
+
+  task automatic raise_ptp_irqs();
+    virtual tb_clock_if vif = tb_clock_probes::find("tb_node");
+    tb_clock_history history = new(vif);
+    tb_gm gm;
+    tb_gm_path path;
+    tb_frame frame;
+    bit [31:0] value;
+
+    write_full(addr_of("MAC_LO"), env.own_mac[31:0]);
+    write_full(addr_of("MAC_HI"), {16'h0, env.own_mac[47:32]});
+    write_full(addr_of("FILTER_CTRL"), 32'h2);
+    set_mode(MODE_DANH);
+    clear_irq();
+
+    // ADM_DROP: a held interlink with room for the whole buffer, fed with maximum frames for the
+    // node alone, so that B stays idle for the next case
+    write_full(addr_of("PORT_CELL_LIMIT"), 1023);
+    write_full(addr_of("QUEUE_FRAME_LIMIT"), 1023);
+    env.sink.hold = 1;
+    for (int n = 0; n < 40; n++) ring(0, REMOTE_SA, 2000, ERR_NONE, env.own_mac);
+    idle(2000);
+    expect_count("A.RX_ADM_DROP", "maximum frames from A to a held interlink");
+    expect_irq(3, "maximum frames from A to a held interlink");
+    env.sink.hold = 0;
+    write_full(addr_of("PORT_CELL_LIMIT"), 192);
+    write_full(addr_of("QUEUE_FRAME_LIMIT"), 64);
+    idle(40000);
+    clear_irq();
+
+    // TS_MISMATCH: receive resets of A swept over the SFD of a frame
+    for (int offset = 0; offset < 24; offset++) begin
+      bit sent = 0;
+      frame = ring_frame(REMOTE_SA, 16'(seq++), OTHER_DA, 200);
+      frame.to_model = 0;
+      fork
+        begin
+          env.phy[0].send(frame);
+          sent = 1;
+        end
+      join_none
+      wait (frame.sfd_in_ps != 0);
+      repeat (offset) @(posedge env.gmii[0].rx_clk);
+      env.pulse_reset(1, 1);
+      wait (sent);
+      idle(400);
+      rd(addr_of("A.RX_TS_MISMATCH"), value);
+      if (value != 0) begin
+        $display("%t RX_TS_MISMATCH from a receive reset %0d receive clocks after the SFD", $time,
+                 offset);
+        break;
+      end
+    end
+    expect_count("A.RX_TS_MISMATCH", "receive resets of A around the SFD of a frame");
+    expect_irq(5, "receive resets of A around the SFD of a frame");
+    clear_irq();
+
+    // FU_TIMEOUT and PTP_DROP: ten two-step Syncs on B without Follow_Ups fill the eight held
+    // slots. B, because A has just been reset many times.
+    set_mode(MODE_DANP);
+    clear_irq();
+    write_full(addr_of("CLOCK_ID_LO"), 32'hFEAA_0001);
+    write_full(addr_of("CLOCK_ID_HI"), 32'h0200_00FF);
+    write_full(addr_of("FU_TIMEOUT"), 20);
+    for (int n = 0; n < 10; n++) ptp_frame(1, MSG_SYNC, 1, 16'(100 + n));
+    idle(30_000);
+    rd(addr_of("SYNC_HELD"), value);
+    $display("%t SYNC_HELD %0d after ten two-step Syncs", $time, value);
+    rd('h2D0 + 4 * 2, value);
+    expect_true(value != 0, "held Syncs without Follow_Ups: the FU_TIMEOUT counter reads 0");
+    expect_count("HELD_FULL", "a ninth and tenth held Sync with eight slots busy");
+    expect_irq_group('{9, 7}, "ten two-step Syncs without Follow_Ups");
+    clear_irq();
+
+    // PDELAY_LOST: peer delay on A with nobody answering
+    write_full(addr_of("PDELAY_TIMEOUT"), 10);
+    write_full(addr_of("PDELAY_INTERVAL"), 30);
+    write_full(addr_of("PTP_CTRL"), 32'h10);
+    idle(30_000);
+    write_full(addr_of("PTP_CTRL"), 0);
+    expect_count("A_PDELAY_LOST", "Pdelay_Req on A without a response");
+    expect_irq(8, "Pdelay_Req on A without a response");
+    idle(2000);
+    clear_irq();
+
+    // GM_CHANGE, STATE_CHANGE and SERVO_STEP: a better grandmaster on A, far from the node's time
+    write_full(addr_of("SERVO_KP"), 32'hC000_0000);
+    write_full(addr_of("SERVO_KI"), 32'h1400_0000);
+    write_full(addr_of("HOLDOVER_TIME"), 200);
+    write_full(addr_of("SERVO_CTRL"), 1);
+    write_full(addr_of("BMCA_CTRL"), 32'h0000_0201);
+    history.start();
+    gm = new("gm_irq", 64'h0200_00FF_FE00_0A09, 48'h0200_0000_0A09);
+    gm.dataset.priority1 = 100;
+    gm.dataset.clock_class = 6;
+    gm.clock.base = tod_make(1000, 0);
+    gm.sync_ns = 16_000;
+    gm.announce_ns = 32_000;
+    gm.trace = 0;
+    path = gm.add_path("A", PORT_A, env.phy[0].tx_queue, history, 0, 0);
+    path.delay_ns = 500;
+    gm.start();
+    wait_irq((32'h1 << 10) | (32'h1 << 11) | (32'h1 << 21), 2000, "a better grandmaster on A");
+    expect_irq_group('{10, 11, 21}, "a better grandmaster on A, 1,000 s ahead");
+    clear_irq();
+
+    // HOLDOVER: the grandmaster stops
+    idle(100_000);
+    gm.running = 0;
+    wait_irq(32'h1 << 13, 1000, "the grandmaster stopped");
+    expect_count("HOLDOVER", "the grandmaster stopped");
+    expect_irq(13, "the grandmaster stopped for more than HOLDOVER_TIME");
+    clear_irq();
+
+    // ANNOUNCE_TIMEOUT: two intervals of 2^-8 s and the age ticks
+    wait_irq(32'h1 << 12, 10_000, "Announces stopped");
+    expect_count("ANNOUNCE_TIMEOUT", "Announces stopped for ANNOUNCE_TIMEOUT intervals");
+    expect_irq(12, "Announces stopped for ANNOUNCE_TIMEOUT intervals");
+    write_full(addr_of("SERVO_CTRL"), 0);
+    write_full(addr_of("BMCA_CTRL"), 32'h0000_0300);
+    idle(2000);
+    clear_irq();
+  endtask
+
   // ---------------------------------------------------------------------------
   // TEST
   // ---------------------------------------------------------------------------
@@ -1860,5 +2069,56 @@ class test_reg_map extends tb_test;
     $display("%t %0d patterns left out because no legal value fits their strobes", $time,
              skipped);
     report_failures();
+  endtask
+endclass
+
+// The interrupt bits of the buffer, the receive timestamps and the PTP units, raised from the pins
+class test_irq_pins extends test_reg_map;
+  task run();
+    bus  = env.axil.vif;
+    c_in = env.source.vif;
+    list_registers();
+    for (int port = 0; port < 2; port++) begin
+      env.phy[port].model_port  = -1;
+      env.phy[port].cut_allowed = 1;
+    end
+    env.source.model_port = -1;
+    env.sink.model_port   = -1;
+    env.sink.cut_allowed  = 1;
+
+    set_links(1, 1);
+    fork
+      begin
+        @(posedge env.core.rst_n);
+        release_cycle = env.core.cycles;
+      end
+    join_none
+    env.reset_all();
+    bus.bready = 1;
+    bus.rready = 1;
+    fork
+      watch_bus();
+    join_none
+    step();
+    foreach (regs[n]) if (regs[n].access == RW) shadow[regs[n].addr] = regs[n].reset;
+    wait_hold_end();
+    write_full(addr_of("PORT_CTRL"), 32'h7);
+    idle(400);
+    write_full(addr_of("IRQ_ENABLE"), 0);
+    clear_irq();
+
+    raise();
+    report_failures();
+  endtask
+
+  virtual task raise();
+    raise_ptp_irqs();
+  endtask
+endclass
+
+// UNDERRUN from the pins, apart from the other bits
+class test_irq_underrun extends test_irq_pins;
+  virtual task raise();
+    raise_underrun();
   endtask
 endclass
