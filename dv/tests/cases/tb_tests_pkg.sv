@@ -71,6 +71,8 @@ package tb_tests_pkg;
   `include "test_cut_reservation.svh"
   `include "test_nt_resume.svh"
   `include "test_pdelay_tx_reset.svh"
+  `include "test_tc_runt_reuse.svh"
+  `include "test_reset_cover.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -340,6 +342,22 @@ package tb_tests_pkg;
       end
       "pdelay_tx_reset": begin
         test_pdelay_tx_reset test = new();
+        return test;
+      end
+      "tc_runt_reuse": begin
+        test_tc_runt_reuse test = new();
+        return test;
+      end
+      "reset_cover": begin
+        test_reset_cover test = new();
+        return test;
+      end
+      "irq_pins": begin
+        test_irq_pins test = new();
+        return test;
+      end
+      "irq_underrun": begin
+        test_irq_underrun test = new();
         return test;
       end
       default: return null;
