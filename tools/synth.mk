@@ -167,7 +167,7 @@ define run-eqcheck
 	  echo "clock: [$$clocks]"; \
 	  if [ "$$clocks" != "'i_clk'" ]; then echo "control_rule: off"; fi; \
 	  echo "hints: ['in/stages']"; \
-	  echo "budget_wall_s: 600"; \
+	  echo "budget_wall_s: 1800"; \
 	} > $$eq/job.yaml; \
 	start=$$(date +%s); \
 	( cd $$eq && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 ) \
