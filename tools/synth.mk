@@ -30,7 +30,8 @@ SYNTH_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
   SEQ_RVT_SS_nldm_220123.lib \
   SIMPLE_RVT_SS_nldm_211120.lib.gz)
 # Every macro that the RAM wrapper may pick, so that any tiling links.
-SYNTH_MACROS     := fakeram7_2048x39 fakeram_256x64 fakeram_256x128 fakeram7_256x32 fakeram_512x8
+SYNTH_MACROS     := fakeram7_2048x39 fakeram_256x64 fakeram_256x128 fakeram7_256x32 fakeram_512x8 \
+                    fakeregfile_32x46
 SYNTH_MACRO_LIBS := $(SYNTH_MACROS:%=$(ASAP7_LIB_DIR)/%.lib)
 SYNTH_LEFS := $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
   $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
