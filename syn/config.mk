@@ -13,11 +13,13 @@ export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corners.tcl
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
                          $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
                          $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
-                         $(PLATFORM_DIR)/lef/fakeram_512x8.lef
+                         $(PLATFORM_DIR)/lef/fakeram_512x8.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_256x32.lib \
                          $(LIB_DIR)/fakeram_256x64.lib \
                          $(LIB_DIR)/fakeram_256x128.lib \
-                         $(LIB_DIR)/fakeram_512x8.lib
+                         $(LIB_DIR)/fakeram_512x8.lib \
+                         $(LIB_DIR)/fakeregfile_32x46.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
