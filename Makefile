@@ -119,11 +119,13 @@ PNR_NODE  := bnt_node:$(NODE_F)
 # The netlist takes tb_node's reboot interval, since the reset wait of the test
 # counts it in core cycles. The first run starts from a random two-state value,
 # the second from unknown registers and checks that the control outputs are known
-# in every cycle after reset.
+# in every cycle after reset. Both send the directed frames of basic_danh and a
+# short random mix, because the netlist runs some thousand times slower than the RTL.
 GATE_REBOOT  := 4000
 GATE_PARAMS  := REBOOT_CYCLES=$(GATE_REBOOT)
 GATE_RUNS    := danh:random:basic_danh danh_x:x:basic_danh
-GATE_PLUSARGS_danh_x := +FRAMES=10
+GATE_PLUSARGS_danh   := +FRAMES=2
+GATE_PLUSARGS_danh_x := +FRAMES=2
 GATE_TIMEOUT ?= 14400
 
 # ---------------------------------------------------------------------------

@@ -25,16 +25,16 @@ module bnt_gate_known (
 
   // CORE OUTPUTS
   // The first cycle after reset is skipped, because a register with a synchronous
-  // reset takes its value at the edge that ends reset.
+  // reset takes its value at the edge that ends reset. The counters are two-state
+  // and start at zero.
   logic       core_out_of_reset_r;
   int         core_checks;
   int         port_checks;
 
-  logic [9:0] core_outputs;
+  logic [8:0] core_outputs;
   assign core_outputs = {
     o_s_axis_tready,
     o_m_axis_tvalid,
-    o_m_axis_tlast,
     o_s_axil_awready,
     o_s_axil_wready,
     o_s_axil_bvalid,
@@ -44,17 +44,16 @@ module bnt_gate_known (
     o_sample_pulse
   };
 
-  initial begin
-    core_checks = 0;
-    port_checks = 0;
-  end
-
   always_ff @(posedge i_clk) begin
     core_out_of_reset_r <= i_rst_n === 1'b1;
     if (core_out_of_reset_r && i_rst_n === 1'b1) begin
       core_checks <= core_checks + 1;
       if ($isunknown({core_outputs, o_irq})) begin
         $error("core control output unknown after reset: %b irq %b", core_outputs, o_irq);
+      end
+      // The stream's last flag counts only with its valid
+      if (o_m_axis_tvalid === 1'b1 && $isunknown(o_m_axis_tlast)) begin
+        $error("interlink transmit last flag unknown with valid");
       end
     end
   end
