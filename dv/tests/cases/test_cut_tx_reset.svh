@@ -34,6 +34,8 @@ class test_cut_tx_reset extends tb_test;
     longint out_ps;
     longint end_ps;
 
+    // Predictions left by a failed case would block the queues of this one
+    bnt_model_flush_expect();
     b_start = env.phy[PORT_B].out_log.size();
     cut_before = env.phy[PORT_B].cut_frames;
     first_seq = 16'(seq++);
