@@ -11,8 +11,14 @@ plan, and each fix is now part of the Bitternut-HSR specification.
 The supervision unit, the node table, the LRE counters and the priority-7
 cell reserve were reviewed the same way once they were specified, by a
 reviewer who saw only the requirements and those sections of the two
-specifications (DR-19 to DR-26). DR-21 has no fix yet and stands in the
-README's known issues.
+specifications (DR-19 to DR-26).
+
+The transparent clock's context reuse rule and shared read port, the
+per-entry copy counts of the duplicate table, and the PTP queue with its
+share and the pacing of supervision rounds changed the architecture. They
+were reviewed the same way before their RTL, by a reviewer who saw only the
+requirements and those sections (DR-27 to DR-37). DR-36 has no fix in the
+RTL and stands in the README's known issues.
 
 Each row names the tests, models and runs of the Bitternut-HSR test plan
 that cover it, by the names used there. A name marked planned has no test
@@ -239,9 +245,12 @@ yet.
        can fill the reserve, so a generated Follow_Up behind them is tail
        dropped.
      - medium
-     - None yet. The expected fix paces a round by the egress and charges
-       supervision and user PCP 7 frames to the limit of priorities 0 to 6.
-     - none (README known issues)
+     - Supervision rounds are paced by the ring egress ports, one frame at
+       a time, and a port that stays held is left out after a bounded
+       wait. PTP messages have their own queue per egress port, served
+       ahead of priority 7, with a fixed share of 32 copies and 32 cells
+       outside QUEUE_FRAME_LIMIT and PORT_CELL_LIMIT.
+     - ``ptp_sup_load``, ``bqm_unit``, ``sup_unit``
    * - DR-22
      - PORT_CELL_LIMIT is lowered below what priorities 0 to 6 hold, so the
        promise that priority 7 finds room fails, and "until the occupancy
@@ -283,3 +292,95 @@ yet.
      - NODE_TABLE_FULL counts frames, and SUP_RX counts every valid
        supervision frame passed to the table, learned or not.
      - ``nt_full``
+   * - DR-27
+     - A cut-through runt Sync whose PTP header never comes whole is copied
+       to a two-step egress port. Its report waits for a readiness that
+       never comes, so the Follow_Ups of that port stall and the context
+       entry leaks.
+     - high
+     - An entry whose PTP header never came whole is made ready at its
+       frame end, and the report of a Sync that ended bad is dropped as
+       soon as its end is known.
+     - ``tc_unit``, ``tc_runt_reuse``
+   * - DR-28
+     - A transmit path's hold of a context entry drops after its report
+       while the report has not yet reached the Follow_Up stage, so the
+       entry is released in the gap, taken again, and the Follow_Up request
+       reads the new frame's base.
+     - medium
+     - The hold drops in the cycle after the report, and the Follow_Up
+       stage holds the entry from that cycle, so the two overlap. The
+       context table asserts that no entry is released while a report or
+       request names it (``a_release_no_report``).
+     - ``tc_unit``, ``tc_unit_rand``, every top-level run
+   * - DR-29
+     - An entry released while ready is taken again and read by a
+       cut-through copy before its new fill write lands, so the copy gets
+       the previous frame's base.
+     - low
+     - The take clears readiness, the frame end and the owed reports in its
+       cycle (``a_patch_current``).
+     - ``tc_unit``, ``tc_one_step_cut``, ``tc_residence_*``
+   * - DR-30
+     - The scrubber and an allocation both take one entry that is no longer
+       live, so the entry is counted twice or the scrubber's write removes
+       the new key's entry, and a second copy of that key is forwarded.
+     - medium
+     - A scrub visit takes a request slot of the pipeline and passes the
+       same-set bypass, so an entry leaves exactly once.
+     - ``dup_unit``, ``dup_unit_s7``
+   * - DR-31
+     - A cut-through frame that ends bad is counted as a received copy, so
+       its entry leaves as LRE_DUPLICATE where one good copy came.
+     - low
+     - Only good frames count, at their end test, and a bad end counts
+       nothing for its port.
+     - ``dup_unit``, ``rx_errors``, ``cut_underrun``
+   * - DR-32
+     - With DUP_FORGET 0 two copies that meet in the pipeline were said to
+       land in one entry and also to allocate an entry each.
+     - low
+     - The bypass applies with DUP_FORGET 0 as well, and both sections say
+       so.
+     - ``dup_unit``
+   * - DR-33
+     - The interface specification still described LRE_UNIQUE,
+       LRE_DUPLICATE and LRE_MULTI per copy.
+     - low
+     - The interface rows count table entries as they leave, with a pointer
+       to Redundancy statistics.
+     - the LRE comparison at the end of every ``tb_node`` test
+   * - DR-34
+     - Pacing a round on both ring ports at once lets a congested or stuck
+       port stop supervision on the other, so the ring loses this node's
+       supervision on a healthy path.
+     - medium
+     - A port that stays held is left out after 2^16, 2^19 or 2^22 core
+       cycles (1000, 100, 10 Mb/s), and the round goes on to the other port
+       alone until it lets go.
+     - ``sup_unit`` (stuck port)
+   * - DR-35
+     - One PTP queue for transit and local copies sends a ring-to-ring Sync
+       after interlink injections, against the rule that ring-to-ring
+       traffic goes first.
+     - low
+     - The PTP queue has a transit half and a local half, transit first,
+       sharing one share.
+     - ``bqm_unit``, the scoreboard's order check
+   * - DR-36
+     - With the reset limits, 3 x 192 cells of PORT_CELL_LIMIT, three PTP
+       shares of 32 cells and four open reservations of 16 cells exceed the
+       512 cells of the buffer, so under best-effort overload on all three
+       ports a PTP message can be dropped at admission.
+     - medium
+     - None in the RTL. Software that must rule it out keeps 3 x
+       PORT_CELL_LIMIT at or below 352 cells (README known issues).
+     - none
+   * - DR-37
+     - PTP-class frames from the interlink above the line rate keep the PTP
+       queue full, and served ahead of priority 7 it starves every other
+       queue.
+     - low
+     - After each PTP copy, one copy of another queue goes first if one
+       waits.
+     - ``bqm_unit``
