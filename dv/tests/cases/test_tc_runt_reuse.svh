@@ -54,7 +54,21 @@ class test_tc_runt_reuse extends test_ptp_base;
       wait (env.gmii[egress].tx_en !== 1'b1);
       frame = plain_frame(LOCAL_SA + 1, BROADCAST, FRAME_LEN);
       env.send_c(frame);
-      wait (env.gmii[egress].tx_en === 1'b1);
+      // The inner fork keeps disable fork away from the load and the capture taps
+      fork
+        begin
+          fork
+            wait (env.gmii[egress].tx_en === 1'b1);
+            env.delay_ns(300_000);
+          join_any
+          disable fork;
+        end
+      join
+      if (env.gmii[egress].tx_en !== 1'b1) begin
+        env.scoreboard.error($sformatf("%s sends nothing for 300 us after an interlink frame for it",
+                                       port_name(egress)));
+        return;
+      end
       // The decision word of the runt is complete 8 + 24 byte times after its preamble starts
       wait_ps = longint'(wire_bytes - 32 - lead) * BYTE_PS;
       #(wait_ps);
@@ -65,7 +79,7 @@ class test_tc_runt_reuse extends test_ptp_base;
       send_ptp(egress, ptp_message(MSG_SYNC, seq++, egress, 0, 5));
       send_ptp(port, ptp_message(MSG_SYNC, seq++, port, 0, 6));
       // The egress, 100 Mb/s, carries about 50 us of frames per sweep step
-      env.delay_ns(int'(tb_rand::range(45_000, 55_000)));
+      env.delay_ns(int'(tb_rand::range(35_000, 40_000)));
     end
   endtask
 
