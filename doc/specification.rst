@@ -941,8 +941,10 @@ step (TB_SLEW_RATE) with a zero mean. Each ring port keeps the changes of
 the slew step for its window, at most eight of them. A slew makes at most
 three (its start, its last step and its end) and a TB_SLEW_RATE write
 during a slew one more, so any two slews that start within the window are
-taken off exactly. Software must not start a third within 0.8 us of the
-first while a port runs at 10 Mb/s. A step in the window is not taken
+taken off exactly. A ninth change empties the port's window and starts it
+again, so for one window length (up to 0.8 us at 10 Mb/s) the timestamps of
+that port leave out the slew from before the restart. A speed change
+empties the window in the same way. A step in the window is not taken
 off. The timestamp then gives the SFD instant in the time of day after the
 step, with the new epoch.
 

@@ -377,7 +377,9 @@ module bnt_rx_parser
     logic        [    WEIGHT_W-1:0] weight;
     logic signed [  SLEW_SUM_W-1:0] weight_wide;
     speed_e                         window_speed_r;
-    logic                           flush;
+    logic                           change_seen;
+    logic                           overflow;
+    logic                           restart;
     logic signed [  SLEW_INC_W-1:0] slew_last_r;  // i_slew_ahead of the last cycle
     logic signed [  SLEW_INC_W-1:0] slew_out;  // i_slew_ahead of a window ago
     logic signed [  SLEW_INC_W-1:0] slew_out_r;
@@ -402,10 +404,12 @@ module bnt_rx_parser
     end
 
     assign weight_wide  = SLEW_SUM_W'(weight);
-    assign flush        = i_speed != window_speed_r;
+    assign change_seen  = i_slew_ahead != slew_last_r;
+    assign overflow     = change_seen && change_level == CHANGE_PTR_W'(CHANGE_DEPTH) && !change_pop;
+    assign restart      = i_speed != window_speed_r || overflow;
     assign change_level = change_wr_r - change_rd_r;
     assign change_head  = change_mem_r[change_rd_r[CHANGE_PTR_W-2:0]];
-    assign change_push  = !flush && i_slew_ahead != slew_last_r;
+    assign change_push  = change_seen && !restart;
     assign head_age     = cycle_r - change_head.stamp;
     assign change_pop   = change_level != '0 && head_age == STAMP_W'(window);
     assign slew_out     = change_pop ? change_head.slew : slew_out_r;
@@ -416,9 +420,10 @@ module bnt_rx_parser
       end
     end
 
-    // A new speed starts an empty window.
+    // A new speed starts an empty window. So does a change that finds the store full,
+    // because the replay would lose step with the slew for good without it.
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || flush) begin
+      if (!i_rst_n || restart) begin
         change_wr_r  <= '0;
         change_rd_r  <= '0;
         slew_last_r  <= '0;
@@ -946,13 +951,7 @@ module bnt_rx_parser
     !o_ev.rx_wrong_lan && !o_ev.rx_own_drop && !o_ev.rx_adm_drop && !o_ev.tx_frames
     && !o_ev.tx_underrun && !o_ev.tx_tail_drop && !o_ev.tx_bad);
 
-  // A slew change that finds the store full would be lost. The store holds eight, and
-  // one slew makes at most three changes.
   if (PORT != PORT_C) begin : g_slew_checks
-    a_change_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_slew.change_push
-      |-> g_slew.change_level < CHANGE_PTR_W'(CHANGE_DEPTH) || g_slew.change_pop);
     a_change_in_window :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       g_slew.change_level != '0 |-> g_slew.head_age <= STAMP_W'(g_slew.window));
@@ -971,7 +970,7 @@ module bnt_rx_parser
 
     always_ff @(posedge i_clk) begin
       history_r[history_at_r] <= i_slew_ahead;
-      if (!i_rst_n || g_slew.flush) begin
+      if (!i_rst_n || g_slew.restart) begin
         history_at_r  <= '0;
         history_sum_r <= '0;
         settled_r     <= '0;
