@@ -1060,12 +1060,15 @@ module tb_ring #(
   endtask
 
   // The LRE counters of a node that saw supervision frames only: no frame counts LRE_MULTI or
-  // arrives on C, and every copy that reached the node whole counts once in UNIQUE or DUPLICATE
+  // arrives on C, and every copy that reached the node whole counts once in UNIQUE or DUPLICATE.
+  // The copy counters count an entry when it leaves the duplicate table, so a write of the
+  // present mode flushes the table first.
   task automatic check_ring_lre(int n);
     bit [31:0] value;
     int sure;
     int unsure;
     int tested = 0;
+    change_mode(n, mode[n], net_id[n]);
     for (int port = 0; port < 3; port++) begin
       tb_slots::axil[n].read(lre_counter(port, LRE_MULTI), value);
       if (value != 0) scoreboard.error($sformatf("node %0d: LRE_MULTI %s %0d", n, port_name(port), value));

@@ -167,7 +167,7 @@ class test_ptp_sup_load extends tb_test;
     $display("%t supervision on, first round at %0d ns", $time, tick_ps / 1000);
 
     for (int round = 0; round < ROUNDS; round++) begin
-      longint next_ps = tick_ps + longint'(LIFE_CHECK) * 1024 * CORE_PERIOD_PS;
+      longint next_ps = tick_ps + LIFE_CHECK * 1024 * CORE_PERIOD_PS;
       syncs_around(tick_ps);
       // Sparse Syncs between the rounds
       while ($time + 200_000_000 < next_ps - 10_000_000) begin
