@@ -697,6 +697,71 @@ Node
        ``o_tod_ns``, 1 ns of truncation). Only the first following frame
        of the disturbed port may carry time 0, and then RX_TS_MISMATCH
        must have counted it. At most one mismatch per case
+   * - ``cut_underrun``
+     - tb_node
+     - the receive clock of A paused in mid-frame for a swept time at each
+       speed, so a cut-through copy to an idle B runs dry while its frame
+       ends good, then a second copy of the same key, which must leave B
+       good (the copy's forwarded bit is cleared by the underrun)
+   * - ``cut_tx_reset``
+     - tb_node
+     - B's transmit reset swept across the header decision of a frame cut
+       through from A, then a frame that must cut through at once, and a
+       second copy of the first frame, which must leave B good exactly once
+   * - ``cut_buffer_full``
+     - tb_node
+     - a frame admitted into the last 16 free cells, forwarded and counted
+       once
+   * - ``cut_reservation``
+     - tb_node
+     - a cut-through copy refused because B is in transmit reset, the frame
+       delivered and counted for LRE from its end test
+   * - ``ingress_ts_1000``, ``ingress_ts_100``, ``ingress_ts_10``
+     - tb_node
+     - mean, spread and range of the ``m_tuser`` ingress time error per
+       ring port against the model's exact SFD times, with port clocks a few
+       ppm apart so that the SFD phases spread, over 1,000 frames per port
+       at 1 Gb/s, 400 at 100 Mb/s and 40 at 10 Mb/s. The mean limit is the
+       specification's (Ingress timestamp error), widened to four standard
+       errors where fewer than 1,000 frames run
+   * - ``tc_runt_reuse``
+     - tb_node
+     - cut-through runts of 3 to 5 words that hold a context, decided up to
+       124 byte times before an earlier frame ends on the egress, each
+       followed by event messages from every port, at 100 Mb/s with B
+       two-step and ring load from the other port. The runt leaves bad or
+       not at all, CTX_FULL stays 0 and every later event message is
+       corrected
+   * - ``reset_cover``
+     - tb_node
+     - each of the core, A and B receive and A and B transmit resets in
+       mid-frame, between frames and with a transfer in the first cycle
+       after it, with a held Sync and an open Pdelay exchange at the
+       mid-frame reset of every domain. After each reset the node is checked
+       strictly and a two-step Sync must be folded with its Follow_Up
+   * - ``irq_pins``, ``irq_underrun``
+     - tb_node
+     - interrupt bits 3 to 5, 7 to 13 and 21 raised from the pins, each with
+       its write-one-to-clear and ``o_irq`` checks. With ``reg_map`` every
+       bit is raised from the pins. ``irq_underrun`` raises UNDERRUN with a
+       4-word Sync runt cut through to an idle B
+   * - ``pdelay_tx_reset``
+     - tb_node
+     - a Pdelay_Req into two-step B with B's transmit reset swept against
+       the owed response. The response is optional, GEN_FRAMES and the Pdelay
+       counters lie in a range, a cut copy counts TX_TAIL_DROP and not
+       TX_FRAMES, and later exchanges are all answered
+   * - ``ptp_sup_load``
+     - tb_node
+     - HSR-SAN with A and B at 100 Mb/s and A two-step, 64 proxied nodes so
+       that full rounds of 65 supervision frames run, PCP 7 transit from B
+       to A at 30 % and PCP 7 bursts from C, and grandmasters behind C and on
+       B with Syncs placed around each round start. Every Sync leaves A and
+       B once and A sends one Follow_Up per Sync (design review DR-21)
+   * - ``nt_resume``
+     - tb_node
+     - a node learned from a frame that a reset may have cut leaves its node
+       table set open, and the set is checked again once its nodes aged out
    * - ``node_random`` (planned)
      - tb_node
      - long random traffic in every mode with errors, backpressure and
@@ -739,6 +804,13 @@ Time base
      - tb_node
      - step and slew while frames are in flight, with ``m_tuser`` times
        following the epoch rule
+   * - ``time_reaim``
+     - tb_node
+     - sampling instants 38, 61 and 69 cycles after a step, second boundaries
+       38 and 100 cycles after a step, a second step 20 cycles after a
+       first, and slews of +600 and -400 ns started during high pulses and
+       40 cycles before an instant, which must neither end a pulse nor
+       re-aim the sampling pulse
 
 Ring
 ----
