@@ -1054,9 +1054,12 @@ module tb_ring #(
       tb_slots::axil[n].read(REG_IRQ_STATUS, value);
       if (value[IRQ_NODE_ADDED] != 1 || value[IRQ_NODE_REMOVED] != !leaves || value[IRQ_NODE_TABLE_FULL] != 0)
         scoreboard.error($sformatf("node %0d: IRQ_STATUS %h", n, value));
-      check_ring_lre(n);
       $display("RING node %0d: SUP_SENT %0d, SUP_RX within %0d to %0d", n, taken, sure, sure + unsure);
     end
+
+    // After the node counters, because the flush of each check takes time the node tables
+    // keep aging in
+    for (int n = 0; n < NODES; n++) check_ring_lre(n);
   endtask
 
   // The LRE counters of a node that saw supervision frames only: no frame counts LRE_MULTI or
