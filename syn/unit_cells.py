@@ -19,8 +19,7 @@ ASSIGN_RE = re.compile(r"^\s*assign\s+(.+?)\s*=\s*(.+?);$")
 def unit_of(name, depth):
     name = name.lstrip("\\")
     parts = name.split(".")[:-1]
-    parts = [p for p in parts if p.startswith("u_") or p.startswith("g_")]
-    parts = [p for p in parts if p.startswith("u_")]
+    parts = [p for p in parts if p.startswith("u_")]  # generate blocks are left out
     return ".".join(parts[:depth]) if parts else "(top)"
 
 
