@@ -71,7 +71,6 @@ module bnt_tc_store
   // REGISTER FILES
   // ---------------------------------------------------------------------------
   bnt_ram_rf #(
-      .DEPTH(PTP_CTX_ENTRIES),
       .WIDTH(BASE_W)
   ) u_base_ram (
       .i_clk  (i_clk),
@@ -84,7 +83,6 @@ module bnt_tc_store
   );
 
   bnt_ram_rf #(
-      .DEPTH(PTP_CTX_ENTRIES),
       .WIDTH(ORIGIN_W)
   ) u_origin_ram (
       .i_clk  (i_clk),
@@ -100,6 +98,12 @@ module bnt_tc_store
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  initial begin
+    a_table_fits_tiles :
+    assert (PTP_CTX_ENTRIES == 32)
+    else $error("the register files hold 32 entries");
+  end
+
   a_base_grant_one :
   assert property (@(posedge i_clk) $onehot0(o_base_grant));
   a_origin_grant_one :
