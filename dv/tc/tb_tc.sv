@@ -1072,9 +1072,10 @@ module tb_tc;
   // A runt Sync whose PTP header never came whole is ready at its bad end, so the
   // report of its copy to a two-step port is dropped and the entry goes free.
   task automatic test_runt_report();
-    frame_t   f;
-    ptp_ctx_t ctx;
-    bit       took;
+    frame_t     f;
+    ptp_ctx_t   ctx;
+    bit         took;
+    ptp_patch_t value;
 
     gen_q.delete();
     f = make_frame(PORT_A, PTP_SYNC, 1'b0, 16'd1400);
@@ -1085,6 +1086,10 @@ module tb_tc;
     present_reports(3'b010);
     step(6);
     send_end(f);
+    read_patch(1, ctx, value);
+    check(value.ready && value.op == PATCH_NONE && value.hdr_offset == 6'd14, $sformatf(
+          "runt Sync entry: ready %0b op %0d header offset %0d, expected 1, %0d, 14", value.ready,
+          value.op, value.hdr_offset, PATCH_NONE));
     free_frame(handle_t'(360));
     step(40);
     check(gen_q.size() == 0, "Follow_Up asked for a runt Sync that ended bad");

@@ -114,6 +114,7 @@ module bnt_tc_ctx
   logic refill_spare;
   ptp_ctx_t refill_entry;
   logic refill;
+  logic [NUM_EGRESS-1:0][5:0] take_offset;
 
   // free
   logic [ENTRIES-1:0] free_hit;
@@ -322,6 +323,14 @@ module bnt_tc_ctx
 
   assign o_ctx_avail = avail_r;
   assign o_ctx_next  = next_r;
+
+  // The PTP header's place is known from the tags at the take, so a runt whose header
+  // never comes whole still shows the patch stage where its flagField lies.
+  always_comb begin
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      take_offset[p] = 6'd14 + (i_hdr[p].vlan ? 6'd4 : 6'd0) + (i_hdr[p].hsr ? 6'd6 : 6'd0);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // FREE
@@ -866,15 +875,16 @@ module bnt_tc_ctx
         end
         for (int p = 0; p < NUM_EGRESS; p++) begin
           if (take[p] && (next_r[p] == PTP_CTX_W'(e))) begin
-            owned_r[e]    <= 1'b1;
-            bound_r[e]    <= 1'b0;
-            ready_r[e]    <= 1'b0;
-            known_r[e]    <= 1'b0;
-            bad_r[e]      <= 1'b0;
-            owed_r[e]     <= '0;
-            op_r[e]       <= PATCH_NONE;
-            in_port_r[e]  <= port_e'(p);
-            msg_type_r[e] <= i_hdr[p].ptp_msg;
+            owned_r[e]      <= 1'b1;
+            bound_r[e]      <= 1'b0;
+            ready_r[e]      <= 1'b0;
+            known_r[e]      <= 1'b0;
+            bad_r[e]        <= 1'b0;
+            owed_r[e]       <= '0;
+            op_r[e]         <= PATCH_NONE;
+            in_port_r[e]    <= port_e'(p);
+            msg_type_r[e]   <= i_hdr[p].ptp_msg;
+            hdr_offset_r[e] <= take_offset[p];
           end
         end
         if (take[PORT_LOCAL] && (next_r[PORT_LOCAL] == PTP_CTX_W'(e))) begin
