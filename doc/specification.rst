@@ -1119,7 +1119,8 @@ Table storage and read ports
   A, B and C. The fold and the generator take write both parts, so both
   land in the same cycle. The header record that takes an entry
   clears its readiness, its frame end and its owed reports in the cycle of
-  the take. An entry is made ready only in the cycle in which its base write
+  the take, and sets its header offset from the frame's VLAN and HSR tags,
+  so that a runt shows the patch stage the word of its flagField. An entry is made ready only in the cycle in which its base write
   lands, or at its frame end if its PTP header never came whole (a runt),
   when its operation stays ``PATCH_NONE``. Its frame end is marked known
   only when its origin write has landed. A fold makes the entry not ready
