@@ -1,6 +1,3 @@
-# Hook after the final report. Writes the worst setup and hold slack of each corner,
-# the hold slack at the GMII transmit pins and the count of unrouted nets into
-# corners.rpt beside the flow's own reports, for check_layout.py.
 set corner_report [open $::env(REPORTS_DIR)/corners.rpt w]
 
 proc worst_slack {corner delay {to {}}} {

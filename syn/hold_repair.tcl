@@ -1,4 +1,5 @@
-# Hook after clock tree synthesis. The stock repair stops once its hold buffers reach a
+# HOLD REPAIR
+# The stock repair after clock tree synthesis stops once its hold buffers reach a
 # fifth of the cells. A unit laid out alone has a short clock tree, and its wide output
 # buses need delay up to the neighbour's 300 ps tree, so the repair is repeated here
 # without that limit, at most four times.
