@@ -2305,8 +2305,8 @@ port A, B and C.
 LRE_UNIQUE, LRE_DUPLICATE and LRE_MULTI count duplicate-table entries, as
 the LRE counters of IEC 62439-3 do (Industrial communication networks, High
 availability automation networks, Part 3: Parallel Redundancy Protocol and
-High-availability Seamless Redundancy, clause 7, PRP/HSR Management
-Information Base, objects lreCntUniqueA to lreCntMultiC). Those count, per
+High-availability Seamless Redundancy, the section on its management
+information base, objects lreCntUniqueA to lreCntMultiC). Those count, per
 port, the entries of the duplicate discard for which no duplicate, one
 duplicate or more than one duplicate was received. We count an entry when
 it leaves the table, from the copy counts that it holds.
