@@ -225,6 +225,12 @@ in simulation (see Assertions).
      - a key wins a bit at most once inside the table window without a
        clear between
      - bounded at 24 cycles
+   * - ``fv_cell_alloc``
+     - ``bnt_cell_alloc``, 16 cells, four writers
+     - no cell is given to two frames, every frame is freed once after its
+       last reference and gives back every cell it took, reference counts
+       stay in range, and no cell leaks
+     - bounded at 36 cycles (unbounded proof undecided)
    * - ``fv_node_table``
      - ``bnt_node_table`` at full size, one watched set
      - no set holds one MAC in two valid ways, and a learn or a lookup by
@@ -300,6 +306,44 @@ about, so no proof passes because its assumptions left nothing to check.
   the choice of the learned way, or the match of one way cut, the induction
   fails. Its concurrent form in simulation is the unit's own
   ``a_set_unique`` and ``a_one_hit``.
+
+``fv_cell_alloc``
+  The allocator runs with its size parameter at 16 cells and the slots
+  turning in order from reset. The harness keeps the same shadow of every
+  cell as the unit's CELL OWNERSHIP checker and asserts its properties in
+  immediate form: a popped cell is not in use, a taken cell is a spare and
+  in no frame, a frame is picked only while held at reference count zero, a
+  splice returns exactly the cells of its frame, every count stays within
+  the writer plus one copy per egress port, and the cells held by frames
+  and spares match the unit's counts. The RAM wrapper is replaced by a flop
+  model of the same timing. The writers keep to the unit's word order and
+  frame size. The writer's reference of a frame is released once, after the
+  frame has ended, an increment names a held frame that still has a
+  reference, and every decrement matches an earlier increment, one a cycle.
+
+  The proof is bounded at 36 cycles. A cell goes round the whole loop
+  (popped into a spare, taken by a one-word frame, released, picked, read,
+  spliced and popped again) in 32 cycles from reset, which is where the
+  cover task reaches a cell of a spliced frame popped while another frame
+  is open, so the bound covers the first reuse of a cell. A frame of two
+  cells needs 17 words, one per turn of the eight slots, so 136 cycles,
+  and no bounded run reaches it. The links between the cells of a frame
+  and the splice of a longer frame are therefore not proved.
+
+  For an unbounded proof the harness also holds lemmas that give every
+  free cell its place in the free list and every owned cell its place in
+  its frame, and tie the writers, the free process and the frame records
+  to them (task ``prove``, k-induction of depth 1). Its base case passes,
+  but the induction step was still undecided after 19 minutes with Yices
+  and 15 with Bitwuzla, and PDR had not finished after 20 minutes, so the
+  task is not in ``make formal``.
+
+  With the fresh pointer held on a pop (a deliberate fault in a copy of
+  the unit), the bounded run fails at cycle 16 on a cell popped twice. The
+  concurrent form in simulation is the unit's own CELL OWNERSHIP
+  assertions (``a_pop_unused``, ``a_take_spare``,
+  ``a_free_after_last_ref``, ``a_splice_whole_frame``, ``a_no_leak``) with
+  ``a_ref_underflow`` and ``a_ref_overflow``.
 
 Coverage
 --------
