@@ -240,6 +240,12 @@ in simulation (see Assertions).
 Every harness also has a cover task that reaches the case the property is
 about, so no proof passes because its assumptions left nothing to check.
 
+The transparent clock's context table has no formal proof yet, so the rule
+that no context is handed out while it is owned or while a report or
+Follow_Up against it can still arrive is left to the simulation tests and
+the unit's own assertions. The duplicate table proof stays bounded (see
+``fv_dup_once``).
+
 ``fv_own_frame``
   The engine runs with the reboot hold cut to two cycles and every other
   parameter as built. A frame is own when its SA equals ``OWN_MAC`` or, in
