@@ -40,7 +40,8 @@ What is built and tested now:
 - The interlink start-of-frame rule, the node reboot hold after a core reset,
   and a sequenced mode transition.
 - A one-step peer-to-peer transparent clock on every port pair: a 32-entry
-  PTP context table, the correctionField rewritten in flight from the
+  PTP context table with one read port shared by time slot and its entry
+  data in register files, the correctionField rewritten in flight from the
   scheduled egress time with link delay and asymmetry, two-step Syncs held
   and folded into one-step form with their Follow_Up, Follow_Up timeout, and
   a two-step egress mode per port with Follow_Ups generated per port.
@@ -53,21 +54,29 @@ What is built and tested now:
   states including the passive slave of a doubly attached clock, and Sync and
   Announce messages when the node is master.
 - A servo that combines the offsets of one Sync from several paths and drives
-  the time base's addend through a fixed-point PI loop, with steps, lock and
-  holdover.
+  the time base's addend through a fixed-point PI loop whose gains act per
+  Sync, scaled by the measured Sync interval, stable at every
+  logSyncInterval from -7 to 0, with steps, lock and holdover.
 - Time base with residence counter and time of day, step, slew, 1PPS and
-  sampling pulse re-aimed after a step.
+  sampling pulse re-aimed after a step (a slew re-aims nothing).
 - Supervision frames of the node itself and, in the RedBox modes, of every
-  proxied node, sent at the LifeCheck interval with the IEC 62439-3 TLVs.
+  proxied node, sent at the LifeCheck interval with the IEC 62439-3 TLVs,
+  each round paced by the ring egress ports one frame at a time, with a
+  port that stays held left out after a bounded wait.
 - A 256-entry node table in single-port RAM, four ways of 64 hashed sets,
   learned from supervision frames and ordinary tagged traffic, with per-path
   frame counts, path and node aging, and reads by index and by MAC.
-- The LRE counters of IEC 62439-3 (errors, unique, duplicate and multiple
-  per port, beside the transmit, receive, wrong-LAN and own-frame counters),
+- The LRE counters of IEC 62439-3 (errors, and unique, duplicate and
+  multiple counted per duplicate-table entry from per-port copy counts as
+  the entry leaves, beside the transmit, receive, wrong-LAN and own-frame
+  counters),
   node table counters, and 24 interrupt sources with status, enable and
   write-one-to-clear.
-- A reserve of 16 cells of PORT_CELL_LIMIT for priority 7, so PTP and
-  supervision copies are not tail dropped behind best-effort copies.
+- A PTP queue per egress port (transit half first) served ahead of
+  priority 7, with one copy of another queue after each PTP copy, and a
+  fixed share of 32 copies and 32 cells that supervision and user frames
+  cannot take. A reserve of 16 cells of PORT_CELL_LIMIT keeps priority 7
+  ahead of best-effort copies.
 - Two-sided reset handshakes on every clock-domain crossing.
 
 ## Documents
