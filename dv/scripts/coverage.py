@@ -21,6 +21,7 @@ TOPS = {
     "tb_sup": MACROS + ["-f", "dv/sup/tb_sup.f"],
     "tb_node_table": MACROS + ["-f", "dv/sup/tb_node_table.f"],
     "tb_regs": MACROS + ["-f", "dv/regs/tb.f"],
+    "tb_servo": MACROS + ["-f", "dv/servo/tb.f"],
     "tb_node": NODE,
     "tb_ring": NODE,
     "tb_quad": NODE,
