@@ -470,6 +470,50 @@ CI targets
      - outside CI
      - the eqy proofs of the nine equivalent survivors (about 40 minutes)
 
+Release runs
+------------
+
+A release also passes the targets below, outside CI. The table gives the
+last run of each and what was not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Target
+     - Contents
+     - Last run
+   * - ``make synth``
+     - the whole node at the slow corner, 384 MHz
+     - met, +82 ps on ``core_clk``, with the reworked context table and
+       before the last changes to the buffer, forwarding, duplicate table,
+       servo and timestamps
+   * - ``make pnr``
+     - every unit of ``bnt_node`` laid out from its own file list, one
+       config and the node's SDC, checked at both corners, and each routed
+       netlist proved equal to its RTL
+     - every unit passed one at a time (``make pnr-UNIT``), mostly on the
+       RTL before this release's changes (``syn/README.rst`` says which);
+       no single ``make pnr`` call ran, and the whole node did not finish
+       layout
+   * - ``make gate`` run ``danh_x``
+     - the synthesized netlist from unknown registers through
+       ``basic_danh`` with 10 frames, every control output known in every
+       cycle after reset (``dv/gate/bnt_gate_known.sv``)
+     - passed
+   * - ``make gate`` run ``danh``
+     - the synthesized netlist from a random two-state start through
+       ``basic_danh``, the same self-checks
+     - failed, on the run's time-out of 4,000 s before the test printed
+       anything
+   * - ``make equiv``
+     - every equivalence proof of the mutant table from scratch in its own
+       build folder
+     - not run in full since the RTL changes of this release
+   * - ``make model``
+     - the two Murphi models
+     - not run since the RTL changes of this release
+
 Tests
 =====
 
