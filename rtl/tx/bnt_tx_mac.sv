@@ -145,7 +145,7 @@ module bnt_tx_mac
   assign sof_drop    = sof_take && !(write && !closing);
   assign lost_new    = (end_active ? '0 : open_frames_r) + FRAMES_W'(sof_drop && !o_active);
 
-  // Strobes wait while the buffer strobes TX_TAIL_DROP of this port, because the
+  // A tail drop waits while the buffer strobes TX_TAIL_DROP of this port, because the
   // statistics take one increment per cycle.
   assign o_frame     = sent_pend_r != '0;
   assign o_tail_drop = (lost_pend_r != '0) && !i_drop_busy;
