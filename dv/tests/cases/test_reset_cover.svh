@@ -252,11 +252,26 @@ class test_reset_cover extends tb_test;
         // nothing while its crossing is inactive, and the first copy once it is active again.
         longint release_cycle;
         int low = 0;
+        int reset_cycles = port == 0 ? 200 : 300;
         feed_port(port, 4);
         wait (env.gmii[1 - port].rx_dv === 1'b1);
         env.delay_ns(300);
+        // Copies decided while the crossing is inactive are dropped, so short frames from the
+        // interlink keep coming across the end of the reset and its 32-cycle crossing restart
+        fork
+          begin
+            tb_frame late;
+            env.delay_ns(8 * reset_cycles - 200);
+            for (int n = 0; n < 12; n++) begin
+              late = plain_frame(LOCAL_SA + 5, BROADCAST, 60);
+              late.flags = FL_UNSURE;
+              env.send_c(late);
+              env.delay_ns(100);
+            end
+          end
+        join_none
         bnt_model_tx_reset(port, 1);
-        env.pulse_reset(which, port == 0 ? 200 : 300);
+        env.pulse_reset(which, reset_cycles);
         bnt_model_tx_reset(port, 0);
         release_cycle = 0;
         while (vif.tx_en !== 1'b1 && release_cycle < 400) begin
@@ -449,6 +464,12 @@ class test_reset_cover extends tb_test;
         background(12);
         env.delay_ns(tb_rand::range(2000, 5000));
         if (bin == MID_FRAME) begin
+          // Start right after a Pdelay_Req, so the exchange is still open at the reset
+          for (int wait_us = 0; wait_us < 2000; wait_us++) begin
+            if ((last_request_ps[0] >= 0 && $time - last_request_ps[0] < 20_000_000)
+                || (last_request_ps[1] >= 0 && $time - last_request_ps[1] < 20_000_000)) break;
+            env.delay_ns(1000);
+          end
           make_busy();
           busy_now(held, open, marks);
           pdelay = open[0] || open[1];
