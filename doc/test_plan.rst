@@ -967,8 +967,8 @@ Supervision, node table and registers
 -------------------------------------
 
 The supervision part of the reference model predicts the node's own
-supervision frames byte for byte on A and B, each within a departure window
-around its round, and keeps a model of the node table: the set of each MAC,
+supervision frames byte for byte on A and B, SupSequenceNumber included,
+each within a departure window, and keeps a model of the node table: the set of each MAC,
 the lowest free way, the node types from the TLVs, the per-path counts and
 the aging with PATH_FORGET and NODE_FORGET. Every ``tb_node`` test compares
 the LRE counters, the node counters, NODE_COUNT and PROXY_COUNT with the
@@ -980,6 +980,42 @@ that only such a frame would add is optional in the model, which accepts a
 range for NODE_ADDED and NODE_COUNT. Any later frame of the same set, or such
 a frame for a node already known, turns the node table checks off for the
 rest of the test, because the ways and counts of that set are then open.
+The model paces a round as the node does. It requests the first frame at
+the round's start and every later one once the copies of the frame before
+have left A and B. A round that falls due while another runs starts right
+after that round's last request, and a third round due meanwhile merges
+into the waiting one. A port that still holds a copy after the wait of its
+speed (2^16, 2^19 or 2^22 core cycles) is left out until it lets go.
+SUP_SENT counts every request, and GEN_FRAMES counts the supervision frames
+beside the generated PTP messages.
+
+The model sees a copy only when it leaves the pins, while the node lets go
+of it once it has been read, so some predictions are ranges:
+
+- A frame's window opens 128 byte times before the copy ahead of it left. It
+  closes 30 us plus the wire time of a maximum frame and four supervision
+  frames after the request, later by the wire time of every PTP or
+  priority-7 frame that leaves the port while the copy waits. A paced
+  round's departure under load is therefore checked only against frames of
+  lower priority and idle time on the port.
+- A port that lets go within a frame time of the end of its wait, or that
+  was left out, may or may not get the next copy, which is then optional.
+  An optional copy does not hold up the model's next request.
+- SUP_SENT and GEN_FRAMES may read one more while the model waits for a copy
+  to leave. The frame requested when SUP_EN or LIFE_CHECK is cleared is
+  optional, and it counts and takes a SupSequenceNumber only once a copy of
+  it leaves.
+- PTP copies are counted against their share of 32 copies and 32 cells
+  only, and other copies against QUEUE_FRAME_LIMIT and PORT_CELL_LIMIT. The
+  node's own supervision copies count one cell each. The model does not
+  hold generated PTP messages in its port queues, so it counts the PTP share
+  short by those.
+
+``ptp_sup_load`` runs paced rounds of 65 frames on 100 Mb/s ring ports in
+HSR-SAN, with A in two-step egress, PCP 7 transit load from B to A and PCP 7
+bursts from the interlink. Its rounds outlast LIFE_CHECK, so later rounds
+wait and merge.
+
 The ring and QuadBox tops have no model per node, so each of their tests ends with
 checks that need none: LRE_ERRORS equals the sum of the six ordered error
 counters, the frames counted by their duplicate test are at most the frames
@@ -1020,6 +1056,11 @@ received, and NODE_COUNT equals NODE_ADDED less NODE_REMOVED.
      - tb_node
      - the node's own supervision rounds in each mode, with proxy entries in
        HSR-SAN and HSR-PRP
+   * - ``ptp_sup_load``
+     - tb_node
+     - paced rounds with 64 proxy entries under PCP 7 load at 100 Mb/s,
+       rounds that wait and merge, every Sync, Follow_Up and forwarded event
+       message delivered on A and B, TX_TAIL_DROP, SUP_SENT and GEN_FRAMES
    * - ``ring_node_table``
      - tb_ring
      - every node's table holds the others with both paths alive, a cut of

@@ -907,35 +907,36 @@ static int queue_of(int ingress, int transit, int cls, unsigned prio) {
   return (ingress * 32 + transit * 16 + (ptp ? PTP_LEVEL : (int)prio)) & (QUEUES - 1);
 }
 
-// A PTP copy is checked both ways, against its own share and as priority 7, and priority 7
-// counts the PTP copies, so the answer holds whether or not PTP messages have a queue of their own.
+// PTP copies are admitted against their own share and are not counted in QUEUE_FRAME_LIMIT or
+// PORT_CELL_LIMIT. The limits count a queue by transit or local and priority, whatever the
+// ingress. Own supervision copies are not in these lists and count one cell each in the local
+// queue of priority 7. Generated PTP messages are not in them either, so the share is counted
+// short by those still queued.
 static int port_may_refuse(int port, int len, int queue) {
   const expect_list_t *list = &expects[port];
-  unsigned own = (unsigned)(len + 10 + CELL_BYTES - 1) / CELL_BYTES;
-  unsigned cells = own;
+  unsigned cells = (unsigned)(len + 10 + CELL_BYTES - 1) / CELL_BYTES;
   unsigned frames = 0;
-  unsigned ptp_cells = own;
-  unsigned ptp_frames = 0;
   int level = queue & 15;
-  int top = level >= 7;
-  // Priorities 0 to 6 stop 16 cells short of the limit, priority 7 may use all of it.
-  const unsigned reserve = 16;
-  unsigned cell_limit = regs.cell_limit;
-  if (!top) cell_limit = cell_limit > reserve ? cell_limit - reserve : 0;
+  int transit = (queue >> 4) & 1;
+  int ptp = level == PTP_LEVEL;
+  if (!ptp && port < 2) {
+    unsigned own_sup = (unsigned)bnt_model_sup_held(port);
+    cells += own_sup;
+    if (!transit && level == 7) frames += own_sup;
+  }
   for (int i = 0; i < list->count; i++) {
     const expect_t *item = &list->items[i];
-    unsigned item_cells = (unsigned)(item->len + 10 + CELL_BYTES - 1) / CELL_BYTES;
-    cells += item_cells;
-    int same = (item->queue & ~15) == (queue & ~15) &&
-               (top ? (item->queue & 15) >= 7 : (item->queue & 15) == level);
-    if (same) frames++;
-    if ((item->queue & 15) == PTP_LEVEL) {
-      ptp_cells += item_cells;
-      ptp_frames++;
-    }
+    int item_level = item->queue & 15;
+    if ((item_level == PTP_LEVEL) != ptp) continue;
+    cells += (unsigned)(item->len + 10 + CELL_BYTES - 1) / CELL_BYTES;
+    if (ptp || (((item->queue >> 4) & 1) == transit && item_level == level)) frames++;
   }
-  if (level == PTP_LEVEL && (ptp_frames >= PTP_SHARE_FRAMES || ptp_cells > PTP_SHARE_CELLS))
-    return 1;
+  if (ptp) return frames >= PTP_SHARE_FRAMES || cells > PTP_SHARE_CELLS;
+
+  // Priorities 0 to 6 stop 16 cells short of the limit, priority 7 may use all of it
+  const unsigned reserve = 16;
+  unsigned cell_limit = regs.cell_limit;
+  if (level < 7) cell_limit = cell_limit > reserve ? cell_limit - reserve : 0;
   return cells > cell_limit || frames >= regs.queue_limit;
 }
 
@@ -1894,6 +1895,14 @@ int bnt_model_observe(int port, int bad, int in_port, int cls, long long time_ps
   sup_sync(time_ps);
   port_cnt[port][CNT_TX_FRAMES]++;
   if (bad) port_cnt[port][CNT_TX_BAD]++;
+
+  // Own supervision copies still waiting may have been held up by it
+  if (port < 2) {
+    parse_t parse;
+    parse_frame(staged, staged_len, &parse);
+    if (frame_prio(&parse) == 7) bnt_model_sup_overtaken(port, staged_len);
+  }
+
   int claim = bnt_model_ptp_claim(port, staged, staged_len);
   if (claim) {
     if (port >= 2) return 0;

@@ -5,6 +5,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "bnt_model_sup.h"
 #include "bnt_node_regs.h"
 
 #define PORTS 3
@@ -1303,14 +1304,19 @@ long long bnt_ptp_counter(int k) {
   pdelay_expire(now_ps);
   if (k == CNT_REPORT_CANCEL) return -1;
   if (k < 0 || k >= PTP_COUNTERS) return -1;
-  if (k == CNT_GEN_FRAMES) return counters[k] + fu_lost;
+  uint32_t extra;
+  if (k == CNT_GEN_FRAMES) return counters[k] + fu_lost + bnt_model_sup_generated(&extra);
   return counters[k];
 }
 
 // How far above bnt_ptp_counter a counter may read, for frames a transmit reset may have dropped
 // after they were written
 long long bnt_ptp_counter_slack(int k) {
-  if (k == CNT_GEN_FRAMES) return fu_open + gen_open;
+  if (k == CNT_GEN_FRAMES) {
+    uint32_t extra;
+    bnt_model_sup_generated(&extra);
+    return fu_open + gen_open + extra;
+  }
   for (int port = 0; port < RING_PORTS; port++) {
     if (k == (int)BNT_CNT_PDELAY_RESP(port)) return resp_open[port];
     if (k == (int)BNT_CNT_PDELAY_REQ(port) || k == (int)BNT_CNT_PDELAY_LOST(port))

@@ -252,13 +252,47 @@ static void scan(long long tick) {
 }
 
 /* SUPERVISION ROUNDS */
+// A round is paced by A and B: a frame is requested once the copies of the one before have been
+// read on both ports, which the model learns only when they leave. A copy may be read up to a
+// frame ahead of its SFD at the pins and up to its end, so a release is known within that band.
+#define READY_CYCLES 256  // generator write and SUP_SETTLE_CYCLES
+#define ROUND_QUEUE_PS 30000000LL
+
+typedef struct {
+  int active;  // frames of the running round still to request
+  int waiting;  // a round fell due while this one ran
+  int position;
+  int mode;
+  uint64_t own_mac;
+} round_t;
+
+static round_t round;
+static long long request_lo_ps;  // the last request, earliest and latest
+static long long request_hi_ps;
+static long long free_lo_ps[2];  // when each port let go of its last copy
+static long long free_hi_ps[2];
+static int left_out[2];  // held past the wait, so the round goes on without the port
+static int maybe_taken = -1;  // frame number of a request that a stop may have cut, or -1
+static uint32_t generated;  // supervision frames written since the core reset
+static bnt_sup_state_t last_state;
+
 static void put_mac(uint8_t *bytes, uint64_t mac) {
   for (int i = 0; i < 6; i++) bytes[i] = (uint8_t)(mac >> (40 - 8 * i));
 }
 
-static long long wire_ps(int speed, int bytes) {
+static long long wire_ps(int speed, long long bytes) {
   long long byte_ps = speed == 2 ? 800000 : (speed == 1 ? 80000 : 8000);
-  return (long long)bytes * byte_ps;
+  return bytes * byte_ps;
+}
+
+static long long hold_wait_ps(int speed) {
+  return (long long)((double)(1LL << (16 + 3 * speed)) * CORE_PS);
+}
+
+// A copy may be read a whole frame before its SFD leaves, and as late as its end
+static long long read_lead_ps(int speed) { return wire_ps(speed, 128); }
+static long long read_lag_ps(int speed) {
+  return wire_ps(speed, SUP_FRAME + 12) + (long long)(64 * CORE_PS);
 }
 
 static void expect_add(int port, const sup_expect_t *item) {
@@ -270,15 +304,30 @@ static void expect_add(int port, const sup_expect_t *item) {
   expects[port][expect_count[port]++] = *item;
 }
 
-// One frame of a round: the body for mac, tagged or trailed by port as a local frame
-static void round_frame(const bnt_sup_state_t *state, uint64_t mac, int position,
-                        long long start_ps) {
+static int holds(int port) {
+  for (int i = 0; i < expect_count[port]; i++)
+    if (!expects[port][i].optional) return 1;
+  return 0;
+}
+
+static int round_length(const bnt_sup_state_t *state) {
+  if (round.mode == 2 || round.mode == 3) return 1 + state->proxy_count;
+  return 1;
+}
+
+// One frame of the round, for the ports in certain and, as optional copies, in maybe. The late
+// end of its window is a range. The copy waits in the local queue of priority 7 behind the PTP
+// queue, transit copies of priority 7 and earlier local copies, including those that arrive
+// while it waits, so every such frame that leaves the port moves the end by its wire time.
+static void request(const bnt_sup_state_t *state, long long lo_ps, long long hi_ps, int certain,
+                    int maybe, int stop) {
+  uint64_t mac = round.position == 0 ? round.own_mac : state->proxy[round.position - 1];
   uint8_t frame[SUP_FRAME];
-  int hsr_mode = state->mode != 1;
-  int redbox = state->mode == 2 || state->mode == 3;
+  int hsr_mode = round.mode != 1;
+  int redbox = round.mode == 2 || round.mode == 3;
   memset(frame, 0, sizeof frame);
   put_mac(frame, SUP_DA);
-  put_mac(frame + 6, state->own_mac);
+  put_mac(frame + 6, round.own_mac);
   frame[12] = ETYPE_SUP >> 8;
   frame[13] = ETYPE_SUP & 0xFF;
   uint8_t *body = frame + 14;
@@ -292,15 +341,24 @@ static void round_frame(const bnt_sup_state_t *state, uint64_t mac, int position
   if (redbox) {
     body[12] = 30;
     body[13] = 6;
-    put_mac(body + 14, state->own_mac);
+    put_mac(body + 14, round.own_mac);
   }
-  sup_seq = (sup_seq + 1) & 0xFFFF;
-  counters[CNT_SUP_SENT]++;
 
   unsigned number = frame_number++ & 0xFFFF;
   own_seq_of[number] = -1;
+  if (stop) {
+    // A stop during the request may have cut it: counted when a copy leaves
+    maybe_taken = (int)number;
+    slack[CNT_SUP_SENT]++;
+    maybe = certain | maybe;
+    certain = 0;
+  } else {
+    sup_seq = (sup_seq + 1) & 0xFFFF;
+    counters[CNT_SUP_SENT]++;
+    generated++;
+  }
   for (int port = 0; port < 2; port++) {
-    if (!state->usable[port]) continue;
+    if (!state->usable[port] || !(((certain | maybe) >> port) & 1)) continue;
     sup_expect_t item;
     memset(&item, 0, sizeof item);
     if (hsr_mode) {
@@ -319,21 +377,119 @@ static void round_frame(const bnt_sup_state_t *state, uint64_t mac, int position
       item.bytes[65] = ETYPE_SUP & 0xFF;
       item.seq_at = 60;
     }
+    int speed = state->speed[port];
     item.len = SUP_FRAME;
     item.number = number;
-    item.early_ps = start_ps - TICK_SLACK_PS;
-    item.late_ps = start_ps + TICK_SLACK_PS + 30000000 + wire_ps(state->speed[port], 2100) +
-                   (long long)(position + 1) * 4 * wire_ps(state->speed[port], SUP_FRAME + 24);
+    item.optional = !((certain >> port) & 1);
+    item.early_ps = lo_ps - TICK_SLACK_PS;
+    item.late_ps = hi_ps + TICK_SLACK_PS + ROUND_QUEUE_PS + wire_ps(speed, 2100) +
+                   4 * wire_ps(speed, SUP_FRAME + 24);
     expect_add(port, &item);
+  }
+  request_lo_ps = lo_ps;
+  request_hi_ps = hi_ps;
+  if (stop) return;
+
+  // The first frame of a round that waited follows the last one of the round before at once
+  if (++round.position < round_length(state)) return;
+  round.active = 0;
+  if (!round.waiting) return;
+  round.waiting = 0;
+  round.active = 1;
+  round.position = 0;
+  round.mode = state->mode;
+  round.own_mac = state->own_mac;
+  request(state, lo_ps, hi_ps, 3, 0, 0);
+}
+
+static void round_start(long long start_ps, const bnt_sup_state_t *state) {
+  if (round.active) {
+    round.waiting = 1;
+    return;
+  }
+  round.active = 1;
+  round.position = 0;
+  round.mode = state->mode;
+  round.own_mac = state->own_mac;
+  left_out[0] = left_out[1] = 0;
+  request(state, start_ps, start_ps, 3, 0, 0);
+}
+
+// Requests the frames of the running round that are due by now_ps. A copy on a port that is down
+// may be flushed. A port held past the wait is left out, and a port that lets go near the end of
+// the wait, or that was left out, may or may not get the next copy, so that copy is optional. With
+// force set, a frame that has already left proves its request, so the wait for the band ends.
+static void pace(long long now_ps, int force) {
+  const bnt_sup_state_t *state = &last_state;
+  for (int port = 0; port < 2; port++)
+    if (!state->usable[port])
+      for (int i = 0; i < expect_count[port]; i++) expects[port][i].optional = 1;
+
+  while (round.active) {
+    if (round.position >= round_length(state)) {
+      round.active = 0;
+      break;
+    }
+    long long ready_ps = request_lo_ps + (long long)(READY_CYCLES * CORE_PS);
+    int blocking[2];
+    for (int port = 0; port < 2; port++) {
+      if (!holds(port)) left_out[port] = 0;
+      blocking[port] = state->usable[port] && holds(port) && !left_out[port];
+    }
+
+    // The wait a held port would get, from the moment the frame could otherwise go
+    long long wait_lo_ps = ready_ps;
+    long long wait_hi_ps = ready_ps;
+    int slow = state->speed[0] > state->speed[1] ? state->speed[0] : state->speed[1];
+    for (int port = 0; port < 2; port++)
+      if (state->usable[port] && free_hi_ps[port] > wait_hi_ps) wait_hi_ps = free_hi_ps[port];
+    int fast = state->speed[0] < state->speed[1] ? state->speed[0] : state->speed[1];
+    long long expiry_lo_ps = wait_lo_ps + hold_wait_ps(fast);
+    long long expiry_hi_ps = wait_hi_ps + hold_wait_ps(slow) + read_lag_ps(slow);
+
+    if (!blocking[0] && !blocking[1]) {
+      long long lo_ps = ready_ps;
+      long long hi_ps = ready_ps;
+      int maybe = 0;
+      for (int port = 0; port < 2; port++) {
+        if (!state->usable[port]) continue;
+        if (free_lo_ps[port] > lo_ps) lo_ps = free_lo_ps[port];
+        if (free_hi_ps[port] > hi_ps) hi_ps = free_hi_ps[port];
+        if (free_hi_ps[port] >= expiry_lo_ps && free_hi_ps[port] > request_lo_ps) maybe |= 1 << port;
+        if (left_out[port]) maybe |= 1 << port;
+      }
+      if (lo_ps > now_ps && !force) break;
+      request(state, lo_ps, hi_ps > now_ps ? hi_ps : now_ps, 3 & ~maybe, maybe, 0);
+      continue;
+    }
+
+    if (!force && now_ps < expiry_hi_ps) break;
+    if (force && now_ps < ready_ps) break;
+    int maybe = 0;
+    int certain = 0;
+    for (int port = 0; port < 2; port++) {
+      if (!state->usable[port]) continue;
+      if (blocking[0] && blocking[1] && !force) certain |= 1 << port;
+      else if (blocking[port] || left_out[port]) maybe |= 1 << port;
+      else certain |= 1 << port;
+      if (blocking[port] && !(blocking[0] && blocking[1])) left_out[port] = 1;
+    }
+    long long lo_ps = force ? ready_ps : expiry_lo_ps;
+    request(state, lo_ps < ready_ps ? ready_ps : lo_ps, now_ps, certain, maybe, 0);
+    force = 0;
   }
 }
 
-static void run_round(long long tick, const bnt_sup_state_t *state) {
-  long long start_ps = tick_time(tick);
-  int position = 0;
-  round_frame(state, state->own_mac, position++, start_ps);
-  if (state->mode == 2 || state->mode == 3)
-    for (int i = 0; i < state->proxy_count; i++) round_frame(state, state->proxy[i], position++, start_ps);
+// Whether the node may have taken a request that the model has not made yet
+static int request_open(void) { return round.active && (holds(0) || holds(1)); }
+
+// Clearing SUP_EN or LIFE_CHECK ends the round after the request in progress. While the model
+// waits for a copy to leave, the node may already have taken the next request.
+static void round_stop(void) {
+  if (round.active && (holds(0) || holds(1)))
+    request(&last_state, request_lo_ps, last_ps, 0, 3, 1);
+  round.active = 0;
+  round.waiting = 0;
 }
 
 /* HOOKS */
@@ -352,6 +508,13 @@ void bnt_model_sup_reset(long long time_ps) {
   next_round = -1;
   sup_seq = 0;
   frame_number = 0;
+  memset(&round, 0, sizeof round);
+  request_lo_ps = request_hi_ps = time_ps;
+  memset(free_lo_ps, 0, sizeof free_lo_ps);
+  memset(free_hi_ps, 0, sizeof free_hi_ps);
+  memset(left_out, 0, sizeof left_out);
+  maybe_taken = -1;
+  generated = 0;
   segments[0].start_ps = time_ps;
   segments[0].start_count = 0;
   segments[0].period_ps = (long long)(tick_cycles * CORE_PS);
@@ -364,6 +527,7 @@ void bnt_model_sup_reset(long long time_ps) {
 void bnt_model_sup_clear_counters(void) {
   memset(counters, 0, sizeof counters);
   memset(slack, 0, sizeof slack);
+  if (maybe_taken >= 0) slack[CNT_SUP_SENT] = 1;
 }
 
 void bnt_model_sup_reg_write(unsigned addr, unsigned value, unsigned mask, long long time_ps) {
@@ -376,15 +540,20 @@ void bnt_model_sup_reg_write(unsigned addr, unsigned value, unsigned mask, long 
   } else if (addr == REG_SUP_CTRL) {
     int enable = (int)(((sup_en & ~mask) | data) & 1);
     if (enable && !sup_en) next_round = life_check ? tick_count(time_ps) + 1 : -1;
-    if (!enable) next_round = -1;
+    if (!enable) {
+      next_round = -1;
+      round_stop();
+    }
     sup_en = enable;
   } else if (addr == REG_NODE_TICK) {
     tick_cycles = ((tick_cycles & ~mask) | data) & 0xFFFFFF;
     tick_rate(time_ps, tick_cycles);
   } else if (addr == REG_LIFE_CHECK) {
     life_check = ((life_check & ~mask) | data) & 0xFFFF;
-    if (!life_check) next_round = -1;
-    else if (sup_en && next_round < 0) next_round = tick_count(time_ps) + 1;
+    if (!life_check) {
+      next_round = -1;
+      round_stop();
+    } else if (sup_en && next_round < 0) next_round = tick_count(time_ps) + 1;
   } else if (addr == REG_NODE_FORGET) {
     node_forget = ((node_forget & ~mask) | data) & 0xFFFF;
   } else if (addr == REG_PATH_FORGET) {
@@ -395,15 +564,19 @@ void bnt_model_sup_reg_write(unsigned addr, unsigned value, unsigned mask, long 
 // Runs every tick up to time_ps: the aging scan, then a round due at that tick
 void bnt_model_sup_advance(long long time_ps, const bnt_sup_state_t *state) {
   if (time_ps > last_ps) last_ps = time_ps;
+  last_state = *state;
   long long now = tick_count(time_ps);
   while (scanned < now) {
     scanned++;
+    long long tick_ps = tick_time(scanned);
+    pace(tick_ps, 0);
     scan(scanned);
     if (sup_en && next_round >= 0 && scanned >= next_round) {
-      run_round(scanned, state);
+      round_start(tick_ps, state);
       next_round = life_check ? scanned + life_check : -1;
     }
   }
+  pace(last_ps, 0);
 }
 
 // A frame that a reset may have cut (maybe) is learned only as an optional node. Its set is then
@@ -488,10 +661,28 @@ int bnt_model_sup_counter(unsigned addr, uint32_t *value, uint32_t *extra) {
     if (addr == REG_NODE_CNT(k)) {
       *value = counters[k];
       *extra = slack[k];
+      if (k == CNT_SUP_SENT) *extra += (uint32_t)request_open();
       return 1;
     }
   return 0;
 }
+
+// Supervision frames written by the generator since the core reset, as the PTP model counts
+// GEN_FRAMES, and how many more the node may have written
+uint32_t bnt_model_sup_generated(uint32_t *extra) {
+  *extra = slack[CNT_SUP_SENT] + (uint32_t)request_open();
+  return generated;
+}
+
+// A frame of the PTP queue or of priority 7 left ahead of the copies still predicted
+void bnt_model_sup_overtaken(int port, int len) {
+  if (port < 0 || port > 1) return;
+  for (int i = 0; i < expect_count[port]; i++)
+    expects[port][i].late_ps += wire_ps(last_state.speed[port], len + 24);
+}
+
+// Own supervision copies that a ring egress port may still hold
+int bnt_model_sup_held(int port) { return port >= 0 && port < 2 ? expect_count[port] : 0; }
 
 /* OWN SUPERVISION FRAMES AT THE PINS */
 static int own_supervision(const uint8_t *bytes, int len, uint64_t own_mac) {
@@ -517,9 +708,8 @@ static void expect_drop(int port, int index) {
 
 // Returns 0 for a frame that is not an own supervision frame, 1 for one that matches its
 // prediction, and -1 (with a message) for one that does not.
-int bnt_model_sup_claim(int port, const uint8_t *bytes, int len, uint64_t own_mac,
-                        long long time_ps, char *text, int text_size) {
-  if (port > 1 || !own_supervision(bytes, len, own_mac)) return 0;
+static int claim_once(int port, const uint8_t *bytes, int len, long long time_ps, char *text,
+                      int text_size) {
   for (int i = 0; i < expect_count[port]; i++) {
     sup_expect_t *item = &expects[port][i];
     int same = item->len == len;
@@ -558,9 +748,34 @@ int bnt_model_sup_claim(int port, const uint8_t *bytes, int len, uint64_t own_ma
       result = -1;
     }
     own_seq_of[item->number] = seq;
+    if ((int)item->number == maybe_taken) {
+      maybe_taken = -1;
+      slack[CNT_SUP_SENT]--;
+      counters[CNT_SUP_SENT]++;
+      generated++;
+      sup_seq = (sup_seq + 1) & 0xFFFF;
+    }
     expect_drop(port, 0);
+    if (!holds(port)) {
+      int speed = last_state.speed[port];
+      free_lo_ps[port] = time_ps - read_lead_ps(speed);
+      free_hi_ps[port] = time_ps + read_lag_ps(speed);
+    }
+    pace(time_ps, 0);
     return result;
   }
+  return 0;
+}
+
+int bnt_model_sup_claim(int port, const uint8_t *bytes, int len, uint64_t own_mac,
+                        long long time_ps, char *text, int text_size) {
+  if (port > 1 || !own_supervision(bytes, len, own_mac)) return 0;
+  int result = claim_once(port, bytes, len, time_ps, text, text_size);
+  if (result != 0) return result;
+  // The copy that the model waits for may have been read before it left
+  pace(time_ps, 1);
+  result = claim_once(port, bytes, len, time_ps, text, text_size);
+  if (result != 0) return result;
   snprintf(text, (size_t)text_size, "port %d: own supervision frame of %d bytes not predicted",
            port, len);
   return -1;

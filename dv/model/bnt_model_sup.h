@@ -30,6 +30,9 @@ void bnt_model_sup_learn(int port, const uint8_t *bytes, int len, int body, int 
 int bnt_model_sup_claim(int port, const uint8_t *bytes, int len, uint64_t own_mac,
                         long long time_ps, char *message, int message_size);
 int bnt_model_sup_counter(unsigned addr, uint32_t *value, uint32_t *slack);
+uint32_t bnt_model_sup_generated(uint32_t *extra);
+int bnt_model_sup_held(int port);
+void bnt_model_sup_overtaken(int port, int len);
 
 // DPI-C entry points
 int bnt_model_sup_missing(int port, long long time_ps);
