@@ -178,7 +178,17 @@ class test_ptp_sup_load extends tb_test;
       tick_ps = next_ps;
     end
     // The last round runs to its end
-    #(longint'(600) * 1_000_000);
+    // Paced rounds take about 65 x 68 us under this load: wait for a full round and the first
+    // frame of the round that waited behind it
+    begin
+      bit [31:0] sent;
+      longint limit = $time + longint'(6000) * 1_000_000;
+      do begin
+        #(100_000_000);
+        env.reg_read(node_counter(NODE_SUP_SENT), sent);
+      end while (sent < 66 && $time < limit);
+      if (sent < 66) env.scoreboard.error($sformatf("SUP_SENT reads %0d, a full round is 65", sent));
+    end
     stop = 1;
     env.reg_write(REG_SUP_CTRL, 0);
     env.delay_ns(60_000);
