@@ -361,6 +361,7 @@ module bnt_rx_parser
   end else begin : g_slew
     typedef struct packed {
       logic [STAMP_W-1:0]           stamp;
+      logic [STAMP_W-1:0]           due;    // cycle in which it leaves the window
       logic signed [SLEW_INC_W-1:0] slew;
     } change_t;
 
@@ -384,6 +385,8 @@ module bnt_rx_parser
     logic signed [  SLEW_INC_W-1:0] slew_out;  // i_slew_ahead of a window ago
     logic signed [  SLEW_INC_W-1:0] slew_out_r;
     logic signed [  SLEW_SUM_W-1:0] window_sum_r;
+    logic signed [  SLEW_SUM_W-1:0] sum_keep;
+    logic signed [  SLEW_SUM_W-1:0] sum_pop;
     logic signed [  SLEW_SUM_W-1:0] edge_part_r;  // the fraction of the next older cycle
 
     always_comb begin
@@ -411,12 +414,22 @@ module bnt_rx_parser
     assign change_head  = change_mem_r[change_rd_r[CHANGE_PTR_W-2:0]];
     assign change_push  = change_seen && !restart;
     assign head_age     = cycle_r - change_head.stamp;
-    assign change_pop   = change_level != '0 && head_age == STAMP_W'(window);
     assign slew_out     = change_pop ? change_head.slew : slew_out_r;
+
+    // The leaving cycle is stored with each change, and both sums are formed before the pop
+    // is known, so the pop only selects one of them. Decided after the head's subtraction,
+    // it would lead into the window sum's adder and miss the core clock.
+    assign change_pop   = change_level != '0 && cycle_r == change_head.due;
+    assign sum_keep     = window_sum_r + SLEW_SUM_W'(i_slew_ahead) - SLEW_SUM_W'(slew_out_r);
+    assign sum_pop      = window_sum_r + SLEW_SUM_W'(i_slew_ahead) - SLEW_SUM_W'(change_head.slew);
 
     always_ff @(posedge i_clk) begin
       if (change_push) begin
-        change_mem_r[change_wr_r[CHANGE_PTR_W-2:0]] <= '{stamp: cycle_r, slew: i_slew_ahead};
+        change_mem_r[change_wr_r[CHANGE_PTR_W-2:0]] <= '{
+            stamp: cycle_r,
+            due: cycle_r + STAMP_W'(window),
+            slew: i_slew_ahead
+        };
       end
     end
 
@@ -435,7 +448,7 @@ module bnt_rx_parser
         change_rd_r  <= change_rd_r + CHANGE_PTR_W'(change_pop);
         slew_last_r  <= i_slew_ahead;
         slew_out_r   <= slew_out;
-        window_sum_r <= window_sum_r + SLEW_SUM_W'(i_slew_ahead) - SLEW_SUM_W'(slew_out);
+        window_sum_r <= change_pop ? sum_pop : sum_keep;
         edge_part_r  <= (SLEW_SUM_W'(slew_out_r) * weight_wide) >>> WEIGHT_W;
       end
     end
