@@ -63,11 +63,11 @@ class test_regs extends tb_test;
     add('h130, 32'd125000, 32'h00FF_FFFF);  // SYNC_INTERVAL
     add('h134, 32'd1000000, 32'h00FF_FFFF);  // ANNOUNCE_INTERVAL
     add('h140, 32'h0000_0000, 32'h0000_0001);  // SERVO_CTRL
-    add('h144, 32'h0000_0000, 32'hFFFF_FFFF);  // SERVO_KP
-    add('h148, 32'h0000_0000, 32'hFFFF_FFFF);  // SERVO_KI
+    add('h144, 32'h8000_0000, 32'hFFFF_FFFF);  // SERVO_KP
+    add('h148, 32'h1000_0000, 32'hFFFF_FFFF);  // SERVO_KI
     add('h14C, 32'd20000, 32'hFFFF_FFFF);  // STEP_THRESHOLD
     add('h150, 32'd100, 32'h00FF_FFFF);  // COMBINE_WINDOW
-    add('h154, 32'd1000000, 32'h00FF_FFFF);  // HOLDOVER_TIME
+    add('h154, 32'd3000000, 32'h00FF_FFFF);  // HOLDOVER_TIME
     add('h190, 32'h0000_0000, 32'h0000_0001);  // SUP_CTRL
     add('h194, 32'd384000, 32'h00FF_FFFF);  // NODE_TICK
     add('h198, 32'd2000, 32'h0000_FFFF);  // LIFE_CHECK
@@ -166,6 +166,9 @@ class test_regs extends tb_test;
     case (addr)
       'h010:   return pass == 0 ? 32'hFFFF_FE53 : 32'h0000_0122;
       'h020:   return pass == 0 ? 32'hFFFF_FF64 : 32'h0000_0098;
+      // SAMPLE_EN stays low, because the random PULSE_WIDTH and SAMPLE_PERIOD of a pass break
+      // the rule of a width below a period of at least 1 us
+      'h0C0:   return pass == 0 ? 32'hFFFF_FFFD : 32'h0000_0000;
       'h190:   return pass == 0 ? 32'hFFFF_FFFF : 32'h0000_0000;
       'h194:   return pass == 0 ? 32'hFFFF_F5A5 : 32'h0000_0A5A;
       default: return value;
