@@ -216,9 +216,17 @@ reason. None of them makes `make test` fail.
   through to an idle B, no longer runs the copy dry since the runt fix, so
   the test sees no UNDERRUN. `cut_underrun` makes underruns from the pins
   and checks TX_UNDERRUN, but not the interrupt bit.
-- A frame cut in its FCS by a transmit reset counts TX_TAIL_DROP, but may
-  already have counted TX_BAD or TX_UNDERRUN, which count when the data
-  ends.
+- `pdelay_tx_reset` is listed known: TX_FRAMES of a ring port counts a
+  copy when its last word leaves the transmit path, before the crossing, so
+  a copy that a transmit reset cuts in the crossing or on the wire counts
+  TX_FRAMES (and a copy cut on the wire TX_TAIL_DROP too), where the
+  specification asks for TX_TAIL_DROP alone. A count from the transmit
+  MAC's frame end made the residence runs fill the context table and was
+  taken out again.
+- `make synth` on the merged RTL missed the core clock by 264 ps on the
+  receive parser's slew window. The window was restructured to take its
+  pop from a stored leaving cycle, and synthesis was not run again after
+  that change, so 384 MHz is not shown for this RTL.
 - The cut-through settle time of a ring port assumes an underrun reaches the
   core within about four transmit clocks (`a_underrun_on_cut`, no formal
   proof). At 1 Gb/s no test found a cut-through underrun whose frame then
