@@ -123,17 +123,17 @@ The commands of the simulator and the synthesis and layout tools are in
 | Both ring ports at line rate with minimum-size frames, the same frames in both directions, link A cut in mid-frame in mid-run | nothing lost, every frame reaches the interlink exactly once | 300 of 300 delivered once, none lost or duplicated | `make test` (node_line_rate) |
 | Four DANH nodes in a ring plus a DANP pair, minimum-size frames at 100 % of line rate on every ring link, one link cut mid-run | nothing lost, every frame reaches each interlink exactly once | 1,200 of 1,200 ring deliveries and 800 of 800 PRP deliveries, each exactly once | `make test` (ring) |
 | Residence-time error over the six port pairs at 1 Gb/s and 100 Mb/s, background load up to 90 % | within 6 ns, mean within 1 ns, over 10,000 event messages | 13,680 messages in 11 runs: max 2.549 ns, mean -0.001 ns | `make test` (tc_residence_*, union by `dv/scripts/ptp_residence.py`) |
-| Servo against a double-precision NumPy model of the same loop | within 2 ns | max 0.374 ns (servo_model 0.151, ptp_gm_interlink 0.374, bmca_failover 0.184) | `make test` (servo_model, ptp_gm_interlink, bmca_failover) |
+| Servo against a double-precision NumPy model of the same loop | within 2 ns | max 0.422 ns (servo_model 0.422, ptp_gm_interlink 0.374, bmca_failover 0.184); the servo unit testbench at logSyncInterval -7, -4 and 0 within 2 ns with LOCK at the model's Sync | `make test` (servo_model, ptp_gm_interlink, bmca_failover, servo_unit_*) |
 | Filtered link delay against the model, 1000, 100 and 10 Mb/s, with lost responses | within 2 ns (test plan) | within 0.6 ns at every speed | `make test` (pdelay_speeds_*) |
 | Slave time error against the grandmaster model after lock, six nodes of the ring top, grandmasters behind two interlinks, peer delay on | within 30 ns (specification, Targets) plus 2 ns of uncorrected path error | max 1.04 ns time of day, 2.56 ns 1PPS and sampling pulse | `make test` (ring_clock_lock) |
 | One grandmaster per LAN in the PRP pair, the better one stopped | failover within the Announce receipt timeout (7.81 ms), within the bound while locked | new lock 7.63 ms after the stop, max 2.40 ns on LAN B's grandmaster | `make test` (lan_clock_failover) |
 | Time error with both paths against one path, same seeded error of plus or minus 20 ns per path | both paths smaller | standard deviation 2.459 ns with both paths, 3.480 ns with one (ratio 0.707, pooled over two nodes) | `make test` (lan_clock_jitter) |
-| Core clock at the slow corner, before layout | 384 MHz, no negative slack | +48 ps on `core_clk`, +2,403 ps receive, +5,327 ps transmit clocks | `make synth` |
-| Duplicate table and buffer after layout, both corners | no negative slack, no router DRC | +546 / +48 ps and +86 / +14 ps setup / hold, 0 DRC, routed netlists proved equal to the RTL (runs before the PTP units were wired in; the buffer has since gained its priority-7 reserve and its shared FIFO a registered-head option) | `make pnr` |
-| Full node | | 439,524 cells, 101 RAM macros, 123,218 um2 | `make synth` |
-| Line and branch coverage | 90 % of lines and branches | 93.8 % of lines (2,854 of 3,044) and 92.0 % of branches (1,655 of 1,798) over 50 runs; no cover points yet (see Known issues) | `make coverage` |
-| Formal proofs | proved, a bounded proof with its depth | 7 of 7 tasks pass: no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), one win per key in the duplicate table (bounded, depth 24), and their cover tasks | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 54 rows: 44 killed, 9 proved equivalent, 1 waived | `make mutants`, `make equiv` |
+| Core clock at the slow corner, before layout | 384 MHz, no negative slack | not shown for this RTL: -264 ps on `core_clk` on the merged RTL before the last change to the receive parser's slew window, which was not synthesized again (+82 ps with the reworked context table before the other changes); +2,403 ps receive, +5,327 ps transmit clocks | `make synth` |
+| Every unit of `bnt_node` after layout, both corners | every net routed, no router DRC, no negative setup or hold slack | 19 units, 0 DRC each, worst setup +4 ps (`bnt_frame_gen`, WC), worst hold +11 ps (`bnt_bqm`, BC), GMII transmit hold window met by +668 / +59 ps at WC / BC, each routed netlist proved equal to its RTL; most units on the RTL before this release's changes (`syn/README.rst`); the whole node stopped in clock tree synthesis | `make pnr-UNIT` |
+| Full node | | 373,255 cells, 94,643 registers, 108 macros, 112,821 um2 with the reworked context table, before the other changes of this release | `make synth` |
+| Line and branch coverage | 90 % of lines and branches | 93.8 % of lines (2,854 of 3,044) and 92.0 % of branches (1,655 of 1,798) over 50 runs, in the last run before this release's changes; no cover points yet (see Known issues) | `make coverage` |
+| Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), one win per key in the duplicate table (bounded, depth 24), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; each task passed alone, the whole target was not run after the last changes | `make formal` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 54 rows: 44 killed, 9 proved equivalent, 1 waived, in the last run before this release's changes | `make mutants`, `make equiv` |
 
 ## Known issues
 
