@@ -485,9 +485,10 @@ last run of each and what was not run.
      - Last run
    * - ``make synth``
      - the whole node at the slow corner, 384 MHz
-     - met, +82 ps on ``core_clk``, with the reworked context table and
-       before the last changes to the buffer, forwarding, duplicate table,
-       servo and timestamps
+     - missed by 264 ps on ``core_clk`` on the merged RTL, in the receive
+       parser's slew window, which was then restructured and not
+       synthesized again (+82 ps with the reworked context table before the
+       other changes)
    * - ``make pnr``
      - every unit of ``bnt_node`` laid out from its own file list, one
        config and the node's SDC, checked at both corners, and each routed
