@@ -180,6 +180,11 @@ Transmit reset of port A or B (``i_x_tx_rst_n``)
   every copy queued for that port, counting each in that port's
   TX_TAIL_DROP. A copy that was in transmission counts TX_TAIL_DROP too,
   not TX_FRAMES, and if it was cut-through it clears its forwarded bit.
+  This includes a copy whose words were still in the transmit FIFO or in
+  the transmit path. A frame counts TX_FRAMES only once its last FCS byte
+  is on the wire, so a frame the reset cuts in its FCS counts TX_TAIL_DROP.
+  Such a frame may already have counted TX_BAD or TX_UNDERRUN, because
+  those count when its data ends.
   Copies decided for the port while the crossing is inactive are dropped
   the same way, and no copy is cut through to it. The transparent clock
   frees the context of a dropped copy's frame when the buffer frees the
@@ -2439,12 +2444,13 @@ never delivered and never enqueued store-and-forward.
    * - RX_ADM_DROP
      - frame dropped whole at admission
    * - TX_FRAMES
-     - copies sent, good, bad or cut short by an underrun (on C, frames
-       whose last beat fired)
+     - copies sent, good, bad or cut short by an underrun, counted when
+       the last FCS byte is on the wire, and copies the MAC drops while the
+       port is disabled (on C, frames whose last beat fired)
    * - TX_UNDERRUN
      - copies cut short by a transmit underrun (ring ports only)
    * - TX_TAIL_DROP
-     - copies refused by a limit or dropped by a transmit reset
+     - copies refused by a limit, or dropped or cut by a transmit reset
    * - TX_BAD
      - copies sent with an inverted FCS and ``tx_er`` for any cause other
        than an underrun: a frame that ended bad, a cut-through copy ended

@@ -662,6 +662,8 @@ module bnt_node
   logic      [NUM_EGRESS-1:0] tx_frame;
   logic      [NUM_EGRESS-1:0] tx_bad;
   logic      [  NUM_RING-1:0] mac_bad;  // TX_BAD of the ring ports
+  logic      [  NUM_RING-1:0] mac_frame;  // TX_FRAMES of the ring ports
+  logic      [  NUM_RING-1:0] mac_tail_drop;  // copies lost in the transmit crossing
 
   for (genvar port = 0; port < NUM_EGRESS; port++) begin : g_tx_path
     bnt_tx_path #(
@@ -713,6 +715,9 @@ module bnt_node
       .o_open      (mac_open[PORT_A]),
       .o_underrun  (underrun[RING_A]),
       .o_bad       (mac_bad[RING_A]),
+      .o_frame     (mac_frame[RING_A]),
+      .o_tail_drop (mac_tail_drop[RING_A]),
+      .i_drop_busy (tail_drop[PORT_A]),
       .o_active    (tx_active[RING_A]),
       .i_tx_clk    (i_a_tx_clk),
       .i_tx_rst_n  (i_a_tx_rst_n),
@@ -734,6 +739,9 @@ module bnt_node
       .o_open      (mac_open[PORT_B]),
       .o_underrun  (underrun[RING_B]),
       .o_bad       (mac_bad[RING_B]),
+      .o_frame     (mac_frame[RING_B]),
+      .o_tail_drop (mac_tail_drop[RING_B]),
+      .i_drop_busy (tail_drop[PORT_B]),
       .o_active    (tx_active[RING_B]),
       .i_tx_clk    (i_b_tx_clk),
       .i_tx_rst_n  (i_b_tx_rst_n),
@@ -787,16 +795,20 @@ module bnt_node
       stat_ev.port[port].tx_bad       = tx_bad[port];
       stat_ev.port[port].tx_tail_drop = tail_drop[port];
     end
-    stat_ev.port[PORT_A].tx_underrun = underrun[RING_A];
-    stat_ev.port[PORT_B].tx_underrun = underrun[RING_B];
-    stat_ev.port[PORT_A].tx_bad      = mac_bad[RING_A];
-    stat_ev.port[PORT_B].tx_bad      = mac_bad[RING_B];
-    stat_ev.glb                      = glb_ev;
-    stat_ev.tc                       = tc_ev;
-    stat_ev.tc.gen_frame             = gen_frame;
-    stat_ev.pdelay                   = pdelay_ev;
-    stat_ev.bmca                     = bmca_ev;
-    stat_ev.servo                    = servo_ev;
+    stat_ev.port[PORT_A].tx_underrun  = underrun[RING_A];
+    stat_ev.port[PORT_B].tx_underrun  = underrun[RING_B];
+    stat_ev.port[PORT_A].tx_bad       = mac_bad[RING_A];
+    stat_ev.port[PORT_B].tx_bad       = mac_bad[RING_B];
+    stat_ev.port[PORT_A].tx_frames    = mac_frame[RING_A];
+    stat_ev.port[PORT_B].tx_frames    = mac_frame[RING_B];
+    stat_ev.port[PORT_A].tx_tail_drop = tail_drop[PORT_A] || mac_tail_drop[RING_A];
+    stat_ev.port[PORT_B].tx_tail_drop = tail_drop[PORT_B] || mac_tail_drop[RING_B];
+    stat_ev.glb                       = glb_ev;
+    stat_ev.tc                        = tc_ev;
+    stat_ev.tc.gen_frame              = gen_frame;
+    stat_ev.pdelay                    = pdelay_ev;
+    stat_ev.bmca                      = bmca_ev;
+    stat_ev.servo                     = servo_ev;
     for (int port = 0; port < NUM_EGRESS; port++) begin
       stat_ev.lre[port].unique_copy = dup_lre[port].unique_entry;
       stat_ev.lre[port].duplicate   = dup_lre[port].duplicate;
@@ -849,7 +861,7 @@ module bnt_node
     irq_ev[IRQ_NODE_REMOVED] = node_ev.removed;
     irq_ev[IRQ_PATH_LOST] = |node_ev.path_lost;
     irq_ev[IRQ_NODE_TABLE_FULL] = node_ev.full;
-    irq_ev[IRQ_TAIL_DROP] = |tail_drop;
+    irq_ev[IRQ_TAIL_DROP] = |tail_drop || |mac_tail_drop;
     irq_ev[IRQ_TX_BAD] = tx_bad[PORT_C] || (|mac_bad);
     irq_ev[IRQ_MODE_DROP] = glb_ev.mode_drop;
     irq_ev[IRQ_SERVO_STEP] = servo_ev.step;

@@ -19,7 +19,8 @@ module bnt_tx_gmii
     output logic                    o_start,       // high in the cycle before tx_en rises
     output logic                    o_skip,        // a frame dropped before its start
     output logic                    o_underrun,
-    output logic                    o_bad          // FCS inverted other than by an underrun
+    output logic                    o_bad,         // FCS inverted other than by an underrun
+    output logic                    o_end          // last FCS byte out, or a frame dropped by rule
 );
 
   localparam int COUNT_W = 4;
@@ -296,6 +297,11 @@ module bnt_tx_gmii
   assign o_skip = i_active && !drop_r && (state_r == ST_IDLE) && i_word_valid && i_word.sof &&
       !i_enable;
 
+  // A frame ends once its last FCS byte is on the wire, so a frame cut by the crossing
+  // in its FCS gives no end. A disable in the preamble or before the start drops it.
+  assign o_end = o_skip || (i_active && slot_end && (((state_r == ST_FCS) && (count_r == FCS_LAST))
+      || ((state_r == ST_PREAMBLE) && !i_enable)));
+
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
@@ -323,6 +329,11 @@ module bnt_tx_gmii
   a_bad_closes_frame :
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n)
     o_bad |=> (state_r == ST_FCS) && bad_r);
+  a_end_not_start :
+  assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n) !(o_end && start));
+  a_end_closes_frame :
+  assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n)
+    o_end && !o_skip |=> state_r == ST_GAP);
   a_gap_after_frame :
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n)
     o_tx_en && (state_r == ST_GAP) |=> !o_tx_en);

@@ -16,6 +16,9 @@ module bnt_tx_mac
     output logic            o_open,        // a frame taken now is sent or gives o_skip
     output logic            o_underrun,    // core pulse
     output logic            o_bad,         // core pulse per frame sent bad, underruns excepted
+    output logic            o_frame,       // strobe per frame sent or dropped by rule (TX_FRAMES)
+    output logic            o_tail_drop,   // strobe per frame lost to the crossing (TX_TAIL_DROP)
+    input  logic            i_drop_busy,   // another TX_TAIL_DROP strobe in this cycle
     output logic            o_active,
     input  logic            i_tx_clk,
     input  logic            i_tx_rst_n,
@@ -27,6 +30,7 @@ module bnt_tx_mac
   localparam int MAC_WORD_W = $bits(mac_word_t);
   localparam int LEVEL_W = FIFO_DEPTH_LOG2 + 1;
   localparam int CTRL_W = 3;
+  localparam int FRAMES_W = FIFO_DEPTH_LOG2 + 2;
 
   // ---------------------------------------------------------------------------
   // CORE SIDE
@@ -43,6 +47,8 @@ module bnt_tx_mac
   logic      skip_active;
   logic      underrun_active;
   logic      bad_active;
+  logic      end_active;
+  logic      end_pulse;
   logic      frame_open_r;  // a frame is in the crossing without its eof
   logic      cut_r;  // dropping the rest of a frame
   logic      closing;
@@ -115,8 +121,51 @@ module bnt_tx_mac
     end
   end
 
-  assign o_active = wr_active && start_active && skip_active && underrun_active && bad_active;
-  assign o_open   = wr_open;
+  assign o_active = wr_active && start_active && skip_active && underrun_active && bad_active
+      && end_active;
+  assign o_open = wr_open;
+
+  // ---------------------------------------------------------------------------
+  // FRAME COUNTS
+  // ---------------------------------------------------------------------------
+  // A frame is decided at its first word. One written into the crossing counts sent at
+  // its end event, and one still without an end when the end crossing goes down was cut
+  // or lost by the transmit reset. A first word dropped here counts sent while the
+  // crossing is up (port disabled) and lost otherwise.
+  logic                sof_take;
+  logic                sof_write;
+  logic                sof_drop;
+  logic [FRAMES_W-1:0] open_frames_r;  // written, no end event yet
+  logic [FRAMES_W-1:0] sent_pend_r;
+  logic [FRAMES_W-1:0] lost_pend_r;
+  logic [FRAMES_W-1:0] lost_new;
+
+  assign sof_take    = take && i_word.sof;
+  assign sof_write   = sof_take && write && !closing;
+  assign sof_drop    = sof_take && !(write && !closing);
+  assign lost_new    = (end_active ? '0 : open_frames_r) + FRAMES_W'(sof_drop && !o_active);
+
+  // A tail drop waits while the buffer strobes TX_TAIL_DROP of this port, because the
+  // statistics take one increment per cycle.
+  assign o_frame     = sent_pend_r != '0;
+  assign o_tail_drop = (lost_pend_r != '0) && !i_drop_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_frames_r <= '0;
+      sent_pend_r   <= '0;
+      lost_pend_r   <= '0;
+    end else begin
+      if (!end_active) begin
+        open_frames_r <= '0;
+      end else begin
+        open_frames_r <= open_frames_r + FRAMES_W'(sof_write) - FRAMES_W'(end_pulse);
+      end
+      sent_pend_r <= sent_pend_r + FRAMES_W'(end_pulse) + FRAMES_W'(sof_drop && o_active)
+          - FRAMES_W'(o_frame);
+      lost_pend_r <= lost_pend_r + lost_new - FRAMES_W'(o_tail_drop);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // CROSSING
@@ -137,6 +186,8 @@ module bnt_tx_mac
   logic                    skip_src_active;
   logic                    underrun_src_active;
   logic                    bad_src_active;
+  logic                    tx_end;
+  logic                    end_src_active;
   logic                    tx_active;
 
   bnt_cdc_fifo #(
@@ -215,12 +266,23 @@ module bnt_tx_mac
       .o_dst_active(bad_active)
   );
 
+  bnt_sync_pulse u_sync_end (
+      .i_src_clk   (i_tx_clk),
+      .i_src_rst_n (i_tx_rst_n),
+      .i_src_pulse (tx_end),
+      .o_src_active(end_src_active),
+      .i_dst_clk   (i_clk),
+      .i_dst_rst_n (i_rst_n),
+      .o_dst_pulse (end_pulse),
+      .o_dst_active(end_active)
+  );
+
   // ---------------------------------------------------------------------------
   // TRANSMIT SIDE
   // ---------------------------------------------------------------------------
-  // The sender runs only while all five crossings are up, so no frame event is lost.
+  // The sender runs only while all six crossings are up, so no frame event is lost.
   assign tx_active = rd_active && start_src_active && skip_src_active && underrun_src_active
-      && bad_src_active;
+      && bad_src_active && end_src_active;
 
   bnt_tx_gmii #(
       .LEVEL_W(LEVEL_W)
@@ -240,7 +302,8 @@ module bnt_tx_mac
       .o_start     (tx_start),
       .o_skip      (tx_skip),
       .o_underrun  (tx_underrun),
-      .o_bad       (tx_bad)
+      .o_bad       (tx_bad),
+      .o_end       (tx_end)
   );
 
   // ---------------------------------------------------------------------------
@@ -260,6 +323,15 @@ module bnt_tx_mac
   assert property (@(posedge i_clk) !i_rst_n |-> !o_word_ready);
   a_open_needs_crossing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_open |-> o_active);
+  a_open_frames_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (sof_write |-> open_frames_r != '1) and (end_pulse |-> open_frames_r != '0));
+  a_sent_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    end_pulse || (sof_drop && o_active) |-> sent_pend_r < FRAMES_W'(2 ** FRAMES_W - 2));
+  a_lost_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    {1'b0, lost_pend_r} + {1'b0, lost_new} <= (FRAMES_W + 1)'(2 ** FRAMES_W - 1));
   a_tx_en_needs_crossing :
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n) !tx_active |=> !o_tx_en);
 `endif
