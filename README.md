@@ -122,7 +122,7 @@ The commands of the simulator and the synthesis and layout tools are in
 | The same for one-step event messages with the correctionField rewrite, A to B and B to A | within 600 ns | max 529.7 ns, mean 513.0 ns over 48 messages | `make test` (ptp_latency) |
 | Both ring ports at line rate with minimum-size frames, the same frames in both directions, link A cut in mid-frame in mid-run | nothing lost, every frame reaches the interlink exactly once | 300 of 300 delivered once, none lost or duplicated | `make test` (node_line_rate) |
 | Four DANH nodes in a ring plus a DANP pair, minimum-size frames at 100 % of line rate on every ring link, one link cut mid-run | nothing lost, every frame reaches each interlink exactly once | 1,200 of 1,200 ring deliveries and 800 of 800 PRP deliveries, each exactly once | `make test` (ring) |
-| Residence-time error over the six port pairs at 1 Gb/s and 100 Mb/s, background load up to 90 % | within 6 ns, mean within 1 ns, over 10,000 event messages | 13,680 messages in 11 runs: max 2.549 ns, mean -0.001 ns, with the reworked transparent clock and the timestamp changes, before they were merged with the other changes of this release | `make test` (tc_residence_*, union by `dv/scripts/ptp_residence.py`) |
+| Residence-time error over the six port pairs at 1 Gb/s and 100 Mb/s, background load up to 90 % | within 6 ns, mean within 1 ns, over 10,000 event messages | not met on this RTL: the context table runs full (see Known issues); 13,680 messages in 11 runs, max 2.549 ns, mean -0.001 ns with the reworked transparent clock before its merge | `make test` (tc_residence_*, union by `dv/scripts/ptp_residence.py`) |
 | Servo against a double-precision NumPy model of the same loop | within 2 ns | max 0.422 ns (servo_model 0.422, ptp_gm_interlink 0.374, bmca_failover 0.184); the servo unit testbench at logSyncInterval -7, -4 and 0 within 2 ns with LOCK at the model's Sync | `make test` (servo_model, ptp_gm_interlink, bmca_failover, servo_unit_*) |
 | Filtered link delay against the model, 1000, 100 and 10 Mb/s, with lost responses | within 2 ns (test plan) | within 0.6 ns at every speed | `make test` (pdelay_speeds_*) |
 | Slave time error against the grandmaster model after lock, six nodes of the ring top, grandmasters behind two interlinks, peer delay on | within 30 ns (specification, Targets) plus 2 ns of uncorrected path error | max 1.04 ns time of day, 2.56 ns 1PPS and sampling pulse | `make test` (ring_clock_lock) |
@@ -140,6 +140,15 @@ The commands of the simulator and the synthesis and layout tools are in
 Each line is a missing feature, a missed target or a known weakness, with its
 reason. None of them makes `make test` fail.
 
+- The residence-time target is not met on this RTL, and the eleven
+  `tc_residence_*` runs are listed known. In each of them the transparent
+  clock's context table runs full (CTX_FULL reads about 490 in
+  `tc_residence_1000_s41`), so event messages are dropped and some copies
+  never leave. The reworked transparent clock passes every residence run
+  on its own (13,680 messages, max 2.549 ns, mean -0.001 ns), so the fault
+  comes from its merge with another change of this release. It is not yet
+  found. A context entry that is not given back under load is the likely
+  cause.
 - With the reset limits, three ring and interlink egress ports at 192 cells
   of PORT_CELL_LIMIT each, three PTP shares of 32 cells and four open
   reservations of 16 cells add up to 736 cells against the 512 of the
@@ -216,13 +225,9 @@ reason. None of them makes `make test` fail.
   through to an idle B, no longer runs the copy dry since the runt fix, so
   the test sees no UNDERRUN. `cut_underrun` makes underruns from the pins
   and checks TX_UNDERRUN, but not the interrupt bit.
-- `pdelay_tx_reset` is listed known: TX_FRAMES of a ring port counts a
-  copy when its last word leaves the transmit path, before the crossing, so
-  a copy that a transmit reset cuts in the crossing or on the wire counts
-  TX_FRAMES (and a copy cut on the wire TX_TAIL_DROP too), where the
-  specification asks for TX_TAIL_DROP alone. A count from the transmit
-  MAC's frame end made the residence runs fill the context table and was
-  taken out again.
+- A frame cut in its FCS by a transmit reset counts TX_TAIL_DROP, but may
+  already have counted TX_BAD or TX_UNDERRUN, which count when the data
+  ends.
 - `make synth` on the merged RTL missed the core clock by 264 ps on the
   receive parser's slew window. The window was restructured to take its
   pop from a stored leaving cycle, and synthesis was not run again after
