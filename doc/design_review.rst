@@ -320,7 +320,7 @@ yet.
      - low
      - The take clears readiness, the frame end and the owed reports in its
        cycle (``a_patch_current``).
-     - ``tc_unit``, ``tc_one_step_cut``, ``tc_residence_*``
+     - ``tc_unit``, ``tc_one_step_cut``
    * - DR-30
      - The scrubber and an allocation both take one entry that is no longer
        live, so the entry is counted twice or the scrubber's write removes
