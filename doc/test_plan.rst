@@ -485,10 +485,8 @@ last run of each and what was not run.
      - Last run
    * - ``make synth``
      - the whole node at the slow corner, 384 MHz
-     - missed by 264 ps on ``core_clk`` on the merged RTL, in the receive
-       parser's slew window, which was then restructured and not
-       synthesized again (+82 ps with the reworked context table before the
-       other changes)
+     - missed by 42 ps on ``core_clk``, from the receive parser's slew
+       window sum into the time of day compensation
    * - ``make pnr``
      - every unit of ``bnt_node`` laid out from its own file list, one
        config and the node's SDC, checked at both corners, and each routed

@@ -128,7 +128,7 @@ The commands of the simulator and the synthesis and layout tools are in
 | Slave time error against the grandmaster model after lock, six nodes of the ring top, grandmasters behind two interlinks, peer delay on | within 30 ns (specification, Targets) plus 2 ns of uncorrected path error | max 1.04 ns time of day, 2.56 ns 1PPS and sampling pulse | `make test` (ring_clock_lock) |
 | One grandmaster per LAN in the PRP pair, the better one stopped | failover within the Announce receipt timeout (7.81 ms), within the bound while locked | new lock 7.63 ms after the stop, max 2.40 ns on LAN B's grandmaster | `make test` (lan_clock_failover) |
 | Time error with both paths against one path, same seeded error of plus or minus 20 ns per path | both paths smaller | standard deviation 2.459 ns with both paths, 3.480 ns with one (ratio 0.707, pooled over two nodes) | `make test` (lan_clock_jitter) |
-| Core clock at the slow corner, before layout | 384 MHz, no negative slack | not shown for this RTL: -264 ps on `core_clk` on the merged RTL before the last change to the receive parser's slew window, which was not synthesized again (+82 ps with the reworked context table before the other changes); +2,403 ps receive, +5,327 ps transmit clocks | `make synth` |
+| Core clock at the slow corner, before layout | 384 MHz, no negative slack | missed: -42 ps on `core_clk` (receive parser's slew compensation, see Known issues); +2,403 ps receive, +5,327 ps transmit clocks | `make synth` |
 | Every unit of `bnt_node` after layout, both corners | every net routed, no router DRC, no negative setup or hold slack | 19 units, 0 DRC each, worst setup +4 ps (`bnt_frame_gen`, WC), worst hold +11 ps (`bnt_bqm`, BC), GMII transmit hold window met by +668 / +59 ps at WC / BC, each routed netlist proved equal to its RTL; most units on the RTL before this release's changes (`syn/README.rst`); the whole node stopped in clock tree synthesis | `make pnr-UNIT` |
 | Full node | | 373,255 cells, 94,643 registers, 108 macros, 112,821 um2 with the reworked context table, before the other changes of this release | `make synth` |
 | Line and branch coverage | 90 % of lines and branches | 93.8 % of lines (2,854 of 3,044) and 92.0 % of branches (1,655 of 1,798) over 50 runs, in the last run before this release's changes; no cover points yet (see Known issues) | `make coverage` |
@@ -228,10 +228,12 @@ reason. None of them makes `make test` fail.
 - A frame cut in its FCS by a transmit reset counts TX_TAIL_DROP, but may
   already have counted TX_BAD or TX_UNDERRUN, which count when the data
   ends.
-- `make synth` on the merged RTL missed the core clock by 264 ps on the
-  receive parser's slew window. The window was restructured to take its
-  pop from a stored leaving cycle, and synthesis was not run again after
-  that change, so 384 MHz is not shown for this RTL.
+- `make synth` misses the core clock by 42 ps on this RTL. The worst path
+  runs from the receive parser's slew window sum into the time of day
+  compensation (a three-input add). The window itself was restructured to
+  take its pop from a stored leaving cycle, which brought the miss from
+  264 ps to 42 ps. The remaining add needs a pipeline stage that keeps the
+  window aligned with the SFD.
 - The cut-through settle time of a ring port assumes an underrun reaches the
   core within about four transmit clocks (`a_underrun_on_cut`, no formal
   proof). At 1 Gb/s no test found a cut-through underrun whose frame then
