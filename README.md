@@ -130,7 +130,7 @@ The commands of the simulator and the synthesis and layout tools are in
 | Time error with both paths against one path, same seeded error of plus or minus 20 ns per path | both paths smaller | standard deviation 2.459 ns with both paths, 3.480 ns with one (ratio 0.707, pooled over two nodes) | `make test` (lan_clock_jitter) |
 | Core clock at the slow corner, before layout | 384 MHz, no negative slack | missed: -42 ps on `core_clk` (receive parser's slew compensation, see Known issues); +2,403 ps receive, +5,327 ps transmit clocks | `make synth` |
 | Every unit of `bnt_node` after layout, both corners | every net routed, no router DRC, no negative setup or hold slack | 19 units, 0 DRC each, worst setup +4 ps (`bnt_frame_gen`, WC), worst hold +11 ps (`bnt_bqm`, BC), GMII transmit hold window met by +668 / +59 ps at WC / BC, each routed netlist proved equal to its RTL; most units on the RTL before this release's changes (`syn/README.rst`); the whole node stopped in clock tree synthesis | `make pnr-UNIT` |
-| Full node | | 373,255 cells, 94,643 registers, 108 macros, 112,821 um2 with the reworked context table, before the other changes of this release | `make synth` |
+| Full node | | 382,229 cells and 114,299 um2 on this RTL (373,255 cells and 94,643 registers with the reworked context table before the other changes, against 456,439 cells and 105,236 registers before it) | `make synth` |
 | Line and branch coverage | 90 % of lines and branches | 93.8 % of lines (2,854 of 3,044) and 92.0 % of branches (1,655 of 1,798) over 50 runs, in the last run before this release's changes; no cover points yet (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), one win per key in the duplicate table (bounded, depth 24), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; each task passed alone, the whole target was not run after the last changes | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 54 rows: 44 killed, 9 proved equivalent, 1 waived, in the last run before this release's changes | `make mutants`, `make equiv` |
