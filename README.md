@@ -133,7 +133,7 @@ The commands of the simulator and the synthesis and layout tools are in
 | Full node | | 382,229 cells and 114,299 um2 on this RTL (373,255 cells and 94,643 registers with the reworked context table before the other changes, against 456,439 cells and 105,236 registers before it) | `make synth` |
 | Line and branch coverage | 90 % of lines and branches | 93.8 % of lines (2,854 of 3,044) and 92.0 % of branches (1,655 of 1,798) over 50 runs, in the last run before this release's changes; no cover points yet (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), one win per key in the duplicate table (bounded, depth 24), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; each task passed alone, the whole target was not run after the last changes | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 54 rows: 44 killed, 9 proved equivalent, 1 waived, in the last run before this release's changes | `make mutants`, `make equiv` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 54 rows on this RTL: 44 killed, 9 equivalent (their proofs not rerun since the lines of M17 and M30 moved), 1 waived; no rows yet in the files added or reworked this release | `make mutants`, `make equiv` |
 
 ## Known issues
 
