@@ -381,6 +381,7 @@ yet.
        queue full, and served ahead of priority 7 it starves every other
        queue.
      - low
-     - After each PTP copy, one copy of another queue goes first if one
-       waits.
+     - After each PTP copy, one copy of priority 7 goes first if one
+       waits, so supervision frames still leave. Priorities 0 to 6 wait
+       behind the PTP queue as they wait behind priority 7.
      - ``bqm_unit``

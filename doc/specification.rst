@@ -561,11 +561,16 @@ way. A frame is never preempted.
 Every copy of class PTP_EVENT, PTP_GENERAL or PDELAY, forwarded or
 generated, goes to the PTP queue of its egress port instead. The PTP queue
 has a transit and a local half, and its transit copies go first as in every
-priority. Each egress port serves its PTP queue ahead of priority 7, with
-one exception: after a PTP copy, a copy of another queue goes first if one
-is waiting. A PTP message therefore waits at most for the frame in
-transmission and, for each PTP message queued before it, one more frame. A
-source that floods PTP-class frames takes at most half of the port.
+priority. Each egress port serves its PTP queue ahead of every priority,
+with one exception: after a PTP copy, a copy of priority 7 goes first if
+one is waiting. A PTP message therefore waits at most for the frame in
+transmission and, for each PTP message queued before it, one more frame of
+priority 7. A source that floods PTP-class frames can hold off priorities
+0 to 6, as a flood of priority 7 can, but takes at most every other frame
+from priority 7, so supervision frames still leave. Only priority 7 takes
+turns with the PTP queue. Turns with long best-effort frames would cut the
+PTP rate to one message per frame, and every queued event message keeps its
+transparent clock context.
 Supervision frames and user frames of PCP 7 stay in the queues of priority
 7 and never enter the PTP queue.
 
@@ -816,9 +821,10 @@ frames of PCP 7 can fill their queues and the priority-7 reserve without
 taking any room from PTP messages. A PTP copy refused by the share counts
 TX_TAIL_DROP like any other.
 
-Because the PTP queue gets at least every other frame, a port running at
-line rate with supervision and PCP 7 load still sends its PTP messages as
-long as they take less than half of the line rate, and the share only has
+Because the PTP queue goes ahead of priorities 0 to 6 and gets at least
+every other frame against priority 7, a port running at line rate with
+supervision and PCP 7 load still sends its PTP messages as long as they
+take less than half of the line rate, and the share only has
 to hold the PTP messages that arrive during a few frame times. Each
 generated or forwarded PTP message of up to 128 bytes takes one cell.
 
@@ -2407,7 +2413,9 @@ its port, the first that applies in this order: RX_TRUNC, RX_OVERSIZE,
 RX_RUNT, RX_ALIGN_ERR, RX_ERR, RX_FCS_ERR. RX_LSDU_ERR, RX_WRONG_LAN,
 RX_OWN_DROP, RX_ADM_DROP and RX_TS_MISMATCH count in addition. An LSDU
 error is not in the ordered list, so an HSR-tagged frame whose only fault is
-its LSDU size counts RX_GOOD and RX_LSDU_ERR. A frame that is not good is
+its LSDU size counts RX_GOOD and RX_LSDU_ERR. A runt is not checked for
+its LSDU size and never counts RX_LSDU_ERR, because its LSDU size field
+describes a frame that did not arrive whole. A frame that is not good is
 never delivered and never enqueued store-and-forward.
 
 .. list-table::
@@ -2436,7 +2444,8 @@ never delivered and never enqueued store-and-forward.
    * - RX_TS_MISMATCH
      - SFD pairing mismatch (ring ports only)
    * - RX_LSDU_ERR
-     - HSR-tagged frame whose LSDU size does not match, in any mode
+     - HSR-tagged frame, not a runt, whose LSDU size does not match, in any
+       mode
    * - RX_WRONG_LAN
      - DANP frame with a valid RCT of the other LAN
    * - RX_OWN_DROP
