@@ -561,7 +561,11 @@ way. A frame is never preempted.
 Every copy of class PTP_EVENT, PTP_GENERAL or PDELAY, forwarded or
 generated, goes to the PTP queue of its egress port instead. The PTP queue
 has a transit and a local half, and its transit copies go first as in every
-priority. Each egress port serves its PTP queue ahead of every priority,
+priority. While its local half waits, the PTP queue sends at most four
+transit copies in a row, then one local copy, so that transit PTP load near
+the line rate cannot hold the interlink's event messages, and their
+transparent clock contexts, for as long as it lasts. Each egress port serves
+its PTP queue ahead of every priority,
 with one exception: after a PTP copy, a copy of priority 7 goes first if
 one is waiting. A PTP message therefore waits at most for the frame in
 transmission and, for each PTP message queued before it, one more frame of
