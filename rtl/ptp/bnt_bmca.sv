@@ -236,6 +236,11 @@ module bnt_bmca
     o_gen_valid && o_gen_req.kind == GEN_SYNC |-> o_gen_req.ctx_want
                                                 && o_gen_req.ctx_data.op == PATCH_ORIGIN)
   else $error("own Sync without a patched context");
+
+  a_follow_up_no_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_gen_valid && o_gen_req.kind == GEN_FOLLOW_UP |-> !o_gen_req.ctx_want)
+  else $error("own Follow_Up with a context");
 `endif
 
 endmodule
