@@ -320,8 +320,7 @@ module bnt_rx_parser
   logic        [TOD_COMP_W-1:0] comp_wrap_r;
   logic        [          31:0] tod_comp_r;
   logic        [TOD_COMP_W-1:0] tod_wrap_r;
-  logic signed [SLEW_SUM_W-1:0] slew_window;  // slew of the whole cycles
-  logic signed [SLEW_SUM_W-1:0] slew_edge;  // and of the fraction of a cycle
+  logic signed [  SLEW_SUM_W:0] slew_total;  // slew of the window and its fraction
 
   always_comb begin
     if (PORT == PORT_C) begin
@@ -356,12 +355,10 @@ module bnt_rx_parser
     logic signed [SLEW_INC_W-1:0] slew_unused;
     /* verilator lint_on UNUSEDSIGNAL */
     assign slew_unused = i_slew_ahead;
-    assign slew_window = '0;
-    assign slew_edge   = '0;
+    assign slew_total  = '0;
   end else begin : g_slew
     typedef struct packed {
-      logic [STAMP_W-1:0]           stamp;
-      logic [STAMP_W-1:0]           due;    // cycle in which it leaves the window
+      logic [STAMP_W-1:0]           due;   // cycle in which it leaves the window
       logic signed [SLEW_INC_W-1:0] slew;
     } change_t;
 
@@ -387,7 +384,10 @@ module bnt_rx_parser
     logic signed [  SLEW_SUM_W-1:0] window_sum_r;
     logic signed [  SLEW_SUM_W-1:0] sum_keep;
     logic signed [  SLEW_SUM_W-1:0] sum_pop;
-    logic signed [  SLEW_SUM_W-1:0] edge_part_r;  // the fraction of the next older cycle
+    logic signed [  SLEW_SUM_W-1:0] edge_next_r;  // fraction of the next older cycle, one cycle on
+    logic signed [    SLEW_SUM_W:0] total_keep;
+    logic signed [    SLEW_SUM_W:0] total_pop;
+    logic signed [    SLEW_SUM_W:0] slew_total_r;
 
     always_comb begin
       unique case (i_speed)
@@ -413,7 +413,7 @@ module bnt_rx_parser
     assign change_level = change_wr_r - change_rd_r;
     assign change_head  = change_mem_r[change_rd_r[CHANGE_PTR_W-2:0]];
     assign change_push  = change_seen && !restart;
-    assign head_age     = cycle_r - change_head.stamp;
+    assign head_age     = cycle_r - (change_head.due - STAMP_W'(window));
     assign slew_out     = change_pop ? change_head.slew : slew_out_r;
 
     // The leaving cycle is stored with each change, and both sums are formed before the pop
@@ -423,10 +423,15 @@ module bnt_rx_parser
     assign sum_keep     = window_sum_r + SLEW_SUM_W'(i_slew_ahead) - SLEW_SUM_W'(slew_out_r);
     assign sum_pop      = window_sum_r + SLEW_SUM_W'(i_slew_ahead) - SLEW_SUM_W'(change_head.slew);
 
+    // The total is registered from the next window sum, and the fraction a cycle ahead
+    // of it, so the extra stage comes out of the lead of i_slew_ahead and the time of
+    // day still takes the slew of the SFD cycle.
+    assign total_keep   = (SLEW_SUM_W + 1)'(sum_keep) + (SLEW_SUM_W + 1)'(edge_next_r);
+    assign total_pop    = (SLEW_SUM_W + 1)'(sum_pop) + (SLEW_SUM_W + 1)'(edge_next_r);
+
     always_ff @(posedge i_clk) begin
       if (change_push) begin
         change_mem_r[change_wr_r[CHANGE_PTR_W-2:0]] <= '{
-            stamp: cycle_r,
             due: cycle_r + STAMP_W'(window),
             slew: i_slew_ahead
         };
@@ -442,14 +447,16 @@ module bnt_rx_parser
         slew_last_r  <= '0;
         slew_out_r   <= '0;
         window_sum_r <= '0;
-        edge_part_r  <= '0;
+        edge_next_r  <= '0;
+        slew_total_r <= '0;
       end else begin
         change_wr_r  <= change_wr_r + CHANGE_PTR_W'(change_push);
         change_rd_r  <= change_rd_r + CHANGE_PTR_W'(change_pop);
         slew_last_r  <= i_slew_ahead;
         slew_out_r   <= slew_out;
         window_sum_r <= change_pop ? sum_pop : sum_keep;
-        edge_part_r  <= (SLEW_SUM_W'(slew_out_r) * weight_wide) >>> WEIGHT_W;
+        edge_next_r  <= (SLEW_SUM_W'(slew_out) * weight_wide) >>> WEIGHT_W;
+        slew_total_r <= change_pop ? total_pop : total_keep;
       end
     end
 
@@ -463,8 +470,7 @@ module bnt_rx_parser
       end
     end
 
-    assign slew_window = window_sum_r;
-    assign slew_edge   = edge_part_r;
+    assign slew_total = slew_total_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -472,8 +478,8 @@ module bnt_rx_parser
       tod_comp_r <= '0;
       tod_wrap_r <= '0;
     end else begin
-      tod_comp_r <= comp_r + 32'(slew_window) + 32'(slew_edge);
-      tod_wrap_r <= comp_wrap_r - TOD_COMP_W'(slew_window) - TOD_COMP_W'(slew_edge);
+      tod_comp_r <= comp_r + 32'(slew_total);
+      tod_wrap_r <= comp_wrap_r - TOD_COMP_W'(slew_total);
     end
   end
 
@@ -967,7 +973,8 @@ module bnt_rx_parser
   if (PORT != PORT_C) begin : g_slew_checks
     a_change_in_window :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_slew.change_level != '0 |-> g_slew.head_age <= STAMP_W'(g_slew.window));
+      g_slew.change_level != '0 && i_speed == g_slew.window_speed_r
+      |-> g_slew.head_age <= STAMP_W'(g_slew.window));
 
     // Reference sum of the window over a plain history of every cycle
     localparam int HISTORY = 512;
@@ -996,6 +1003,21 @@ module bnt_rx_parser
 
     a_window_sum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) g_slew.window_sum_r == history_sum_r);
+
+    // Total against the registered sum and the fraction of the cycle that left before
+    logic signed [SLEW_SUM_W-1:0] edge_check_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || g_slew.restart) begin
+        edge_check_r <= '0;
+      end else begin
+        edge_check_r <= (SLEW_SUM_W'(g_slew.slew_out_r) * g_slew.weight_wide) >>> WEIGHT_W;
+      end
+    end
+
+    a_slew_total :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_slew.slew_total_r == (SLEW_SUM_W + 1)'(g_slew.window_sum_r) + (SLEW_SUM_W + 1)'(edge_check_r));
   end
 `endif
 
