@@ -366,9 +366,13 @@ module bnt_rx_parser
     logic        [CHANGE_PTR_W-1:0] change_wr_r;
     logic        [CHANGE_PTR_W-1:0] change_rd_r;
     logic        [CHANGE_PTR_W-1:0] change_level;
-    change_t                        change_head;
+    logic        [     STAMP_W-1:0] head_due;
+    change_t                        change_next;  // head after this cycle's pop
+    logic        [CHANGE_PTR_W-1:0] next_rd;
+    logic        [CHANGE_PTR_W-1:0] stored_level;  // entries left after this cycle's pop
     logic                           change_push;
-    logic                           change_pop;
+    logic                           pop_next;
+    logic                           pop_r;
     logic        [     STAMP_W-1:0] head_age;  // cycles since the head change
     logic        [     STAMP_W-1:0] cycle_r;
     logic        [    WINDOW_W-1:0] window;
@@ -379,14 +383,10 @@ module bnt_rx_parser
     logic                           overflow;
     logic                           restart;
     logic signed [  SLEW_INC_W-1:0] slew_last_r;  // i_slew_ahead of the last cycle
-    logic signed [  SLEW_INC_W-1:0] slew_out;  // i_slew_ahead of a window ago
-    logic signed [  SLEW_INC_W-1:0] slew_out_r;
+    logic signed [  SLEW_INC_W-1:0] slew_out_r;  // i_slew_ahead of a window ago
     logic signed [  SLEW_SUM_W-1:0] window_sum_r;
-    logic signed [  SLEW_SUM_W-1:0] sum_keep;
-    logic signed [  SLEW_SUM_W-1:0] sum_pop;
     logic signed [  SLEW_SUM_W-1:0] edge_next_r;  // fraction of the next older cycle, one cycle on
-    logic signed [    SLEW_SUM_W:0] total_keep;
-    logic signed [    SLEW_SUM_W:0] total_pop;
+    logic signed [    SLEW_SUM_W:0] total_next;
     logic signed [    SLEW_SUM_W:0] slew_total_r;
 
     always_comb begin
@@ -406,28 +406,28 @@ module bnt_rx_parser
       endcase
     end
 
-    assign weight_wide  = SLEW_SUM_W'(weight);
-    assign change_seen  = i_slew_ahead != slew_last_r;
-    assign overflow     = change_seen && change_level == CHANGE_PTR_W'(CHANGE_DEPTH) && !change_pop;
-    assign restart      = i_speed != window_speed_r || overflow;
+    assign weight_wide = SLEW_SUM_W'(weight);
+    assign change_seen = i_slew_ahead != slew_last_r;
+    assign overflow = change_seen && change_level == CHANGE_PTR_W'(CHANGE_DEPTH) && !pop_r;
+    assign restart = i_speed != window_speed_r || overflow;
     assign change_level = change_wr_r - change_rd_r;
-    assign change_head  = change_mem_r[change_rd_r[CHANGE_PTR_W-2:0]];
-    assign change_push  = change_seen && !restart;
-    assign head_age     = cycle_r - (change_head.due - STAMP_W'(window));
-    assign slew_out     = change_pop ? change_head.slew : slew_out_r;
+    assign head_due = change_mem_r[change_rd_r[CHANGE_PTR_W-2:0]].due;
+    assign change_push = change_seen && !restart;
+    assign head_age = cycle_r - (head_due - STAMP_W'(window));
 
-    // The leaving cycle is stored with each change, and both sums are formed before the pop
-    // is known, so the pop only selects one of them. Decided after the head's subtraction,
-    // it would lead into the window sum's adder and miss the core clock.
-    assign change_pop   = change_level != '0 && cycle_r == change_head.due;
-    assign sum_keep     = window_sum_r + SLEW_SUM_W'(i_slew_ahead) - SLEW_SUM_W'(slew_out_r);
-    assign sum_pop      = window_sum_r + SLEW_SUM_W'(i_slew_ahead) - SLEW_SUM_W'(change_head.slew);
+    // The pop and the leaving slew are registered a cycle ahead from the head that
+    // follows this cycle's pop. A change pushed in this cycle cannot be due in the next,
+    // so only the stored entries are looked at. The sums then take registers alone,
+    // because a pop decided from the head's due would lead into their adders.
+    assign next_rd = change_rd_r + CHANGE_PTR_W'(pop_r);
+    assign stored_level = change_level - CHANGE_PTR_W'(pop_r);
+    assign change_next = change_mem_r[next_rd[CHANGE_PTR_W-2:0]];
+    assign pop_next = stored_level != '0 && change_next.due == cycle_r + 1'b1;
 
-    // The total is registered from the next window sum, and the fraction a cycle ahead
-    // of it, so the extra stage comes out of the lead of i_slew_ahead and the time of
-    // day still takes the slew of the SFD cycle.
-    assign total_keep   = (SLEW_SUM_W + 1)'(sum_keep) + (SLEW_SUM_W + 1)'(edge_next_r);
-    assign total_pop    = (SLEW_SUM_W + 1)'(sum_pop) + (SLEW_SUM_W + 1)'(edge_next_r);
+    // The total is registered from the next window sum, so the time of day still takes
+    // the slew of the SFD cycle.
+    assign total_next = (SLEW_SUM_W + 1)'(window_sum_r) + (SLEW_SUM_W + 1)'(i_slew_ahead)
+        - (SLEW_SUM_W + 1)'(slew_out_r) + (SLEW_SUM_W + 1)'(edge_next_r);
 
     always_ff @(posedge i_clk) begin
       if (change_push) begin
@@ -444,6 +444,7 @@ module bnt_rx_parser
       if (!i_rst_n || restart) begin
         change_wr_r  <= '0;
         change_rd_r  <= '0;
+        pop_r        <= 1'b0;
         slew_last_r  <= '0;
         slew_out_r   <= '0;
         window_sum_r <= '0;
@@ -451,12 +452,13 @@ module bnt_rx_parser
         slew_total_r <= '0;
       end else begin
         change_wr_r  <= change_wr_r + CHANGE_PTR_W'(change_push);
-        change_rd_r  <= change_rd_r + CHANGE_PTR_W'(change_pop);
+        change_rd_r  <= next_rd;
+        pop_r        <= pop_next;
         slew_last_r  <= i_slew_ahead;
-        slew_out_r   <= slew_out;
-        window_sum_r <= change_pop ? sum_pop : sum_keep;
-        edge_next_r  <= (SLEW_SUM_W'(slew_out) * weight_wide) >>> WEIGHT_W;
-        slew_total_r <= change_pop ? total_pop : total_keep;
+        slew_out_r   <= pop_next ? change_next.slew : slew_out_r;
+        window_sum_r <= window_sum_r + SLEW_SUM_W'(i_slew_ahead) - SLEW_SUM_W'(slew_out_r);
+        edge_next_r  <= (SLEW_SUM_W'(slew_out_r) * weight_wide) >>> WEIGHT_W;
+        slew_total_r <= total_next;
       end
     end
 
@@ -1004,20 +1006,28 @@ module bnt_rx_parser
     a_window_sum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) g_slew.window_sum_r == history_sum_r);
 
-    // Total against the registered sum and the fraction of the cycle that left before
+    a_pop_ahead :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_slew.pop_r == (g_slew.change_level != '0 && g_slew.cycle_r == g_slew.head_due));
+
+    // Total against the registered sum and the fraction of the cycle before the leaving one
+    logic signed [SLEW_INC_W-1:0] out_check_r;
     logic signed [SLEW_SUM_W-1:0] edge_check_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || g_slew.restart) begin
+        out_check_r  <= '0;
         edge_check_r <= '0;
       end else begin
-        edge_check_r <= (SLEW_SUM_W'(g_slew.slew_out_r) * g_slew.weight_wide) >>> WEIGHT_W;
+        out_check_r  <= g_slew.slew_out_r;
+        edge_check_r <= (SLEW_SUM_W'(out_check_r) * g_slew.weight_wide) >>> WEIGHT_W;
       end
     end
 
     a_slew_total :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_slew.slew_total_r == (SLEW_SUM_W + 1)'(g_slew.window_sum_r) + (SLEW_SUM_W + 1)'(edge_check_r));
+      g_slew.slew_total_r
+      == (SLEW_SUM_W + 1)'(g_slew.window_sum_r) + (SLEW_SUM_W + 1)'(edge_check_r));
   end
 `endif
 
