@@ -1,0 +1,1 @@
+dv/formal/bind/bnt_tc_ctx_check.sv
