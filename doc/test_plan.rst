@@ -122,7 +122,8 @@ five channels are planned.
 
 The properties of the formal proofs also run in simulation, as checkers
 bound in from ``dv/formal/bind``. The file lists of ``tb_node`` (and so
-``tb_ring`` and ``tb_quad``), ``tb_bqm`` and ``tb_dup`` take them in.
+``tb_ring`` and ``tb_quad``), ``tb_bqm``, ``tb_dup`` and ``tb_tc`` take them
+in.
 
 .. list-table::
    :header-rows: 1
@@ -148,6 +149,14 @@ bound in from ``dv/formal/bind``. The file lists of ``tb_node`` (and so
        clear of that bit, an age tick, a change of the forget time, a flush
        or an eviction
      - node tops, ``tb_dup``
+   * - ``bnt_tc_ctx_check``
+     - ``bnt_tc_ctx``
+     - ``a_named_owned``, ``a_release_unkept``, ``a_take_unnamed`` and the
+       proof's lemmas, with the proof's assumptions on the neighbours
+       (``a_bind_own_port``, ``a_bind_handle_new``, ``a_hold_starts_owned``,
+       ``a_owed_starts_owned``, ``a_wait_from_report``, ``a_view_waiting``,
+       ``a_wait_while_read``)
+     - node tops, ``tb_tc``
 
 The duplicate checker follows one key at a time and lets it go at any
 event that can end an entry without a clear, so it never flags an allowed
@@ -236,15 +245,18 @@ in simulation (see Assertions).
      - no set holds one MAC in two valid ways, and a learn or a lookup by
        MAC hits one way at most
      - unbounded, k-induction of depth 12
+   * - ``fv_tc_ctx``
+     - ``bnt_tc_ctx`` with its store at full size (32 entries), RAM data
+       free
+     - no entry is handed out while it is owned or while a hold, a report,
+       an owed report or a Follow_Up request can still name it, and a frame
+       free hits one entry at most
+     - unbounded, k-induction of depth 2
 
 Every harness also has a cover task that reaches the case the property is
 about, so no proof passes because its assumptions left nothing to check.
 
-The transparent clock's context table has no formal proof yet, so the rule
-that no context is handed out while it is owned or while a report or
-Follow_Up against it can still arrive is left to the simulation tests and
-the unit's own assertions. The duplicate table proof stays bounded (see
-``fv_dup_once``).
+The duplicate table proof stays bounded (see ``fv_dup_once``).
 
 ``fv_own_frame``
   The engine runs with the reboot hold cut to two cycles and every other
@@ -312,6 +324,59 @@ the unit's own assertions. The duplicate table proof stays bounded (see
   the choice of the learned way, or the match of one way cut, the induction
   fails. Its concurrent form in simulation is the unit's own
   ``a_set_unique`` and ``a_one_hit``.
+
+``fv_tc_ctx``
+  The context table runs with its store at full size (32 entries). The RAM
+  wrapper is replaced by a model whose read data is free, because no control
+  state of the table depends on the data. The harness asserts in immediate
+  form that a refill picks an unallocated entry, that a take picks an
+  allocated entry that is not owned and that nothing names, and that a
+  release picks an owned entry that no hold, two-step report, owed report
+  or waiting Follow_Up request names. It also asserts that each of these,
+  and every one-step report, names an owned entry, that no Follow_Up
+  answer meets the release of its entry, and that the fill and frame end
+  writes waiting for the store name owned entries. So no entry is handed
+  out while a report or a Follow_Up against it can still arrive. A one-step
+  report needs nothing of its entry after its own cycle, so the entry may
+  be released in that cycle.
+
+  The proof is unbounded, by k-induction of depth 2, with lemmas that the
+  offered entries are spare and distinct, that bound entries and the
+  entries of the current frames, the fill stage and the generator write
+  are owned, and that the read pipeline of a Follow_Up request carries the
+  entry that was granted. The assumptions are these:
+
+  - Reset is held in the first cycle only, with the neighbours idle in it.
+  - A bind names an entry that its own port took and has neither bound nor
+    given back, and the generator takes only an offered entry.
+  - A path starts a hold or an owed report only on an owned entry, and a
+    report names an entry its path held a cycle before.
+  - A Follow_Up wait starts with a two-step report of its port and keeps
+    that entry, a read is asked for the waiting entry only, and the wait
+    stays while its read is in flight.
+  - A fold names an owned entry, one fold per port at a time.
+  - A fill, frame end or generator write is taken by the store before the
+    next one of its writer comes (the table's ``a_fill_write_free``,
+    ``a_end_write_free`` and ``a_gen_write_free``). This follows from the
+    spacing of event frames and is not proved here.
+  - Every other input is free.
+
+  Every assumption on the neighbours also runs in simulation, in
+  ``bnt_tc_ctx_check`` or as the table's own assertions. The cover task
+  reaches entry 0 taken by A, held by the path of B, released and taken
+  again by B at step 7. With the hold taken out of the release condition
+  (a deliberate fault in a copy of the unit), the induction fails, and a
+  bounded run of the same harness releases an entry held by the path of B
+  at step 3.
+
+  A frame free hits one entry at most. This is checked for one handle of
+  free choice, which stands for every handle, under the assumption that an
+  admitted frame takes a handle that no stored frame holds. A lemma over all
+  pairs of entries instead left the induction step undecided after four
+  minutes.
+
+  The proof took 40 s and the cover task 32 s on one core
+  (``make formal-ctx_owner``, ``make formal-ctx_cover``).
 
 ``fv_cell_alloc``
   The allocator runs with its size parameter at 16 cells and the slots
@@ -456,8 +521,8 @@ CI targets
      - the two Murphi models
    * - formal
      - CI
-     - ``fv_own_frame``, ``fv_fifo``, ``fv_dup_once`` and
-       ``fv_node_table``, with their cover tasks
+     - ``fv_own_frame``, ``fv_fifo``, ``fv_dup_once``,
+       ``fv_node_table`` and ``fv_tc_ctx``, with their cover tasks
    * - coverage
      - CI
      - line and branch coverage of the RTL in Verilator, and the cover

@@ -1,19 +1,25 @@
 # The context table hands out no entry that is owned, or that a transmit path's
-# hold, an owed report, a report or a waiting Follow_Up request can still name.
+# hold, an owed report, a report or a waiting Follow_Up request can still name,
+# and a frame free hits one entry at most.
+#
 # The table runs at its real size of 32 entries, with the RAM wrapper replaced by
 # a model whose read data is free, because no control state depends on the data.
 #
 # Assumptions, each stated as an assume in fv_tc_ctx.sv:
 # - Reset is held in the first cycle only, with the neighbours idle in it.
 # - A bind names an entry that its own port took and has neither bound nor
-#   given back. An admitted frame has a handle that no stored frame holds. The
-#   generator takes only an offered entry.
+#   given back. An admitted frame has a handle that no stored frame holds
+#   (stated for the watched handle). The generator takes only an offered entry.
 # - A path starts a hold or an owed report only on an owned entry. A report
 #   names an entry its path held a cycle before.
 # - A Follow_Up wait starts with a two-step report of its port and keeps that
 #   entry. A read is asked for the waiting entry only, and the wait stays while
 #   its read is in flight.
 # - A fold names an owned entry, one fold per port at a time.
+# - A fill, frame end or generator write is taken by the store before the next
+#   one of its writer comes (the table's a_fill_write_free, a_end_write_free
+#   and a_gen_write_free). This follows from the spacing of event frames and is
+#   not proved here.
 # - Every other input is free.
 #
 # The prove task is unbounded, by k-induction over the lemmas in the harness.
@@ -21,14 +27,11 @@
 
 [tasks]
 prove
-handle
 cover
 
 [options]
 prove: mode prove
 prove: depth 2
-handle: mode prove
-handle: depth 1
 cover: mode cover
 cover: depth 16
 
@@ -36,9 +39,7 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -DSYNTHESIS --top fv_tc_ctx bnt_pkg.sv bnt_ptp_pkg.sv bnt_cfg_pkg.sv bnt_tc_pkg.sv fv_ram_free.sv bnt_tc_store.sv bnt_tc_ctx.sv fv_tc_ctx.sv
-handle: read_slang -DSYNTHESIS -DFV_HANDLES --top fv_tc_ctx bnt_pkg.sv bnt_ptp_pkg.sv bnt_cfg_pkg.sv bnt_tc_pkg.sv fv_ram_free.sv bnt_tc_store.sv bnt_tc_ctx.sv fv_tc_ctx.sv
-cover: read_slang -DSYNTHESIS --top fv_tc_ctx bnt_pkg.sv bnt_ptp_pkg.sv bnt_cfg_pkg.sv bnt_tc_pkg.sv fv_ram_free.sv bnt_tc_store.sv bnt_tc_ctx.sv fv_tc_ctx.sv
+read_slang -DSYNTHESIS --top fv_tc_ctx bnt_pkg.sv bnt_ptp_pkg.sv bnt_cfg_pkg.sv bnt_tc_pkg.sv fv_ram_free.sv bnt_tc_store.sv bnt_tc_ctx.sv fv_tc_ctx.sv
 prep -top fv_tc_ctx
 
 [files]

@@ -181,26 +181,6 @@ module fv_tc_ctx
     end
   end
 
-`ifdef FV_HANDLES
-  always_comb begin
-    if (i_rst_n) begin
-      for (int p = 0; p < NUM_INGRESS; p++) begin
-        if (i_ctx_bind_valid[p] && i_ctx_bind[p].admit) begin
-          for (int e = 0; e < ENTRIES; e++) begin
-            if (u_dut.bound_r[e] && !u_dut.pend_r[e]) begin
-              assume (u_dut.handle_r[e] != i_ctx_bind[p].handle);
-            end
-          end
-          for (int q = p + 1; q < NUM_INGRESS; q++) begin
-            if (i_ctx_bind_valid[q] && i_ctx_bind[q].admit) begin
-              assume (i_ctx_bind[q].handle != i_ctx_bind[p].handle);
-            end
-          end
-        end
-      end
-    end
-  end
-`endif
 
   // Transmit paths: a hold or an owed report starts only on an owned entry, and a
   // report names an entry its path held a cycle before.
@@ -261,7 +241,6 @@ module fv_tc_ctx
     end
   end
 
-`ifndef FV_HANDLES
   // ---------------------------------------------------------------------------
   // PROPERTIES
   // ---------------------------------------------------------------------------
@@ -344,13 +323,13 @@ module fv_tc_ctx
     end
   end
 
-`else
   // ---------------------------------------------------------------------------
   // FRAME HANDLES
   // ---------------------------------------------------------------------------
   // A frame free hits one entry at most, because no two stored frames share a
   // handle. The proof watches one handle of free choice, which stands for every
-  // handle. It runs as a task of its own, to keep the ownership proof short.
+  // handle. A lemma over all pairs of entries instead made the induction step
+  // run for many minutes.
   handle_t watch_r;  // never written, so free from the first cycle
 
   always_ff @(posedge i_clk) watch_r <= watch_r;
@@ -363,6 +342,21 @@ module fv_tc_ctx
     end
   end
 
+  // An admitted frame takes a handle that no stored frame holds.
+  always_comb begin
+    if (i_rst_n) begin
+      for (int p = 0; p < NUM_INGRESS; p++) begin
+        if (i_ctx_bind_valid[p] && i_ctx_bind[p].admit && (i_ctx_bind[p].handle == watch_r)) begin
+          assume (watched == '0);
+          for (int q = p + 1; q < NUM_INGRESS; q++) begin
+            assume (!(i_ctx_bind_valid[q] && i_ctx_bind[q].admit
+                      && (i_ctx_bind[q].handle == watch_r)));
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (i_rst_n) begin
       if (i_frame_free_handle == watch_r) begin
@@ -371,7 +365,6 @@ module fv_tc_ctx
       assert ((watched & (watched - 1'b1)) == '0);
     end
   end
-`endif
 
   // ---------------------------------------------------------------------------
   // COVER
