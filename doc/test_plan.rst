@@ -338,7 +338,8 @@ The duplicate table proof stays bounded (see ``fv_dup_once``).
   writes waiting for the store name owned entries. So no entry is handed
   out while a report or a Follow_Up against it can still arrive. A one-step
   report needs nothing of its entry after its own cycle, so the entry may
-  be released in that cycle.
+  be released in that cycle. The harness also checks the table's
+  ``a_view_once`` and ``a_fold_write_together``.
 
   The proof is unbounded, by k-induction of depth 2, with lemmas that the
   offered entries are spare and distinct, that bound entries and the
@@ -374,6 +375,12 @@ The duplicate table proof stays bounded (see ``fv_dup_once``).
   admitted frame takes a handle that no stored frame holds. A lemma over all
   pairs of entries instead left the induction step undecided after four
   minutes.
+
+  The table's assertions on the order of writes and reads (``a_fold_alone``,
+  ``a_fold_after_fill``, ``a_patch_current``, ``a_view_current``) are not
+  part of the proof and run in simulation only. ``a_fold_alone`` closed as
+  well, with two lemmas on the read slots, but it slowed the proof about
+  four times, so it was left out.
 
   The proof took 40 s and the cover task 32 s on one core
   (``make formal-ctx_owner``, ``make formal-ctx_cover``).

@@ -292,6 +292,11 @@ module fv_tc_ctx
         if (u_dut.f2_valid_r[p]) assert (u_dut.owned_r[u_dut.f2_ctx_r[p]]);
         if (u_dut.end_pend_r[p]) assert (u_dut.owned_r[u_dut.end_ctx_r[p]]);
       end
+
+      // read port and store
+      assert ((view_grant & u_dut.view_busy_r) == '0);
+      assert (u_dut.base_grant[WR_FOLD] == u_dut.origin_grant[WR_FOLD]);
+      assert (u_dut.base_grant[WR_GEN] == u_dut.origin_grant[WR_GEN]);
     end
   end
 
