@@ -379,11 +379,11 @@ The duplicate table proof stays bounded (see ``fv_dup_once``).
   The table's assertions on the order of writes and reads (``a_fold_alone``,
   ``a_fold_after_fill``, ``a_patch_current``, ``a_view_current``) are not
   part of the proof and run in simulation only. ``a_fold_alone`` closed as
-  well, with two lemmas on the read slots, but it slowed the proof about
-  four times, so it was left out.
+  well, with two lemmas on the read slots, but it made the proof about four
+  times slower, so it was left out.
 
-  The proof took 40 s and the cover task 32 s on one core
-  (``make formal-ctx_owner``, ``make formal-ctx_cover``).
+  The proof took 39 s to 112 s and the cover task 31 s to 51 s on one core
+  of a shared machine (``make formal-ctx_owner``, ``make formal-ctx_cover``).
 
 ``fv_cell_alloc``
   The allocator runs with its size parameter at 16 cells and the slots

@@ -24,6 +24,13 @@ module bnt_tc_ctx_check
     input ptp_ctx_t                                        i_gen_ctx,
     input logic           [         NUM_EGRESS-1:0]        i_view_busy,
     input logic           [         NUM_EGRESS-1:0]        i_view_grant,
+    input logic                                            i_read_valid,  // read slot taken
+    input logic           [                    1:0]        i_read_kind,
+    input port_e                                           i_read_port,
+    input ptp_ctx_t                                        i_read_ctx,
+    input logic                                            i_answer_valid,  // Follow_Up answer
+    input port_e                                           i_answer_port,
+    input ptp_ctx_t                                        i_answer_ctx,
     input logic           [        NUM_INGRESS-1:0]        i_ctx_bind_valid,
     input ctx_bind_t      [        NUM_INGRESS-1:0]        i_ctx_bind,
     input logic           [         NUM_EGRESS-1:0]        i_view_req,
@@ -38,6 +45,7 @@ module bnt_tc_ctx_check
 );
 
   localparam int ENTRIES = PTP_CTX_ENTRIES;
+  localparam logic [1:0] READ_VIEW = 2'd2;  // as the table's read kinds
 
   // ---------------------------------------------------------------------------
   // NAMES OF EACH ENTRY
@@ -117,6 +125,13 @@ module bnt_tc_ctx_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !handle_twice);
   a_gen_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gen_pend |-> i_owned[i_gen_ctx]);
+  a_read_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read_valid && (i_read_kind == READ_VIEW) |-> i_view_busy[i_read_port]
+      && (i_read_ctx == grant_ctx_r[i_read_port]));
+  a_answer_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_answer_valid |-> i_view_busy[i_answer_port] && (i_answer_ctx == grant_ctx_r[i_answer_port]));
 
   for (genvar p = 0; p < NUM_INGRESS; p++) begin : g_port
     a_next_spare :
@@ -193,6 +208,13 @@ bind bnt_tc_ctx bnt_tc_ctx_check u_ctx_check (
     .i_gen_ctx       (gen_ctx_r),
     .i_view_busy     (view_busy_r),
     .i_view_grant    (o_view_grant),
+    .i_read_valid    (rd1_valid_r),
+    .i_read_kind     (rd1_kind_r),
+    .i_read_port     (rd1_port_r),
+    .i_read_ctx      (rd1_ctx_r),
+    .i_answer_valid  (view_valid_r),
+    .i_answer_port   (view_port_r),
+    .i_answer_ctx    (view_ctx_r),
     .i_ctx_bind_valid(i_ctx_bind_valid),
     .i_ctx_bind      (i_ctx_bind),
     .i_view_req      (i_view_req),

@@ -165,8 +165,7 @@ module fv_tc_ctx
   end
 
   // Forwarding engine and generator: a bind names an entry its own port took and
-  // has not bound or given back, and an admitted frame has a handle that no stored
-  // frame holds. The generator takes only an offered entry.
+  // has not bound or given back, and the generator takes only an offered entry.
   always_comb begin
     if (i_rst_n) begin
       if (i_gen_take) assume (u_dut.avail_r[PORT_LOCAL]);
@@ -180,7 +179,6 @@ module fv_tc_ctx
       end
     end
   end
-
 
   // Transmit paths: a hold or an owed report starts only on an owned entry, and a
   // report names an entry its path held a cycle before.
