@@ -358,8 +358,8 @@ The duplicate table proof stays bounded (see ``fv_dup_once``).
   - A fold names an owned entry, one fold per port at a time.
   - A fill, frame end or generator write is taken by the store before the
     next one of its writer comes (the table's ``a_fill_write_free``,
-    ``a_end_write_free`` and ``a_gen_write_free``). This follows from the
-    spacing of event frames and is not proved here.
+    ``a_end_write_free`` and ``a_gen_write_free``). This is not proved, and
+    it does not always hold (see below).
   - Every other input is free.
 
   Every assumption on the neighbours also runs in simulation, in
@@ -375,6 +375,20 @@ The duplicate table proof stays bounded (see ``fv_dup_once``).
   admitted frame takes a handle that no stored frame holds. A lemma over all
   pairs of entries instead left the induction step undecided after four
   minutes.
+
+  The task ``spacing`` (``fv_tc_ctx.sby``, not in ``make formal``) drops
+  the write timing assumption and checks it from the spacing of the
+  records instead: over 100 cycles between records of A and B, 12 cycles
+  between PTP records of C and 4 between its header or end records (an
+  event frame that ends just after its decision word is four beats long),
+  and 8 cycles between generator takes. It fails at cycle 10 of a bounded
+  run. Frames end on B and C in one cycle, and the end write of C then
+  waits behind the generator take and the end writes of B and A, which
+  are served first. A four-beat event frame on C ends while the fold
+  write has the port, and its end write replaces the one still waiting.
+  The first frame's entry then never gets its origin or its known frame
+  end. This is a known issue of the table, and the ownership proof holds
+  only under the assumption above.
 
   The table's assertions on the order of writes and reads (``a_fold_alone``,
   ``a_fold_after_fill``, ``a_patch_current``, ``a_view_current``) are not

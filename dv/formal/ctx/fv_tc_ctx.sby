@@ -18,28 +18,36 @@
 # - A fold names an owned entry, one fold per port at a time.
 # - A fill, frame end or generator write is taken by the store before the next
 #   one of its writer comes (the table's a_fill_write_free, a_end_write_free
-#   and a_gen_write_free). This follows from the spacing of event frames and is
-#   not proved here.
+#   and a_gen_write_free). This is not proved here, and it fails for event
+#   frames of four beats back to back on C (see the spacing task).
 # - Every other input is free.
 #
 # The prove task is unbounded, by k-induction over the lemmas in the harness.
-# The cover task shows entry 0 taken, held, released and taken again.
+# The cover task shows entry 0 taken, held, released and taken again. The
+# spacing task drops the write port timing assumption and checks it from the
+# record spacing of each port instead. It fails at cycle 10, where an end write
+# of C is overwritten behind the fold, the generator take and the end writes of
+# A and B, so it is not part of the formal target.
 
 [tasks]
 prove
 cover
+spacing
 
 [options]
 prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 16
+spacing: mode bmc
+spacing: depth 12
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS --top fv_tc_ctx bnt_pkg.sv bnt_ptp_pkg.sv bnt_cfg_pkg.sv bnt_tc_pkg.sv fv_ram_free.sv bnt_tc_store.sv bnt_tc_ctx.sv fv_tc_ctx.sv
+~spacing: read_slang -DSYNTHESIS --top fv_tc_ctx bnt_pkg.sv bnt_ptp_pkg.sv bnt_cfg_pkg.sv bnt_tc_pkg.sv fv_ram_free.sv bnt_tc_store.sv bnt_tc_ctx.sv fv_tc_ctx.sv
+spacing: read_slang -DSYNTHESIS -DFV_SPACING --top fv_tc_ctx bnt_pkg.sv bnt_ptp_pkg.sv bnt_cfg_pkg.sv bnt_tc_pkg.sv fv_ram_free.sv bnt_tc_store.sv bnt_tc_ctx.sv fv_tc_ctx.sv
 prep -top fv_tc_ctx
 
 [files]

@@ -227,8 +227,9 @@ module fv_tc_ctx
   end
 
   // Write port timing: a fill, end or generator write is taken before the next
-  // one of its writer comes. This follows from frame spacing and is not proved
-  // here (the table's own assertions check it in simulation).
+  // one of its writer comes. The ownership proof assumes this. The spacing task
+  // checks it instead, from the record spacing of each port.
+`ifndef FV_SPACING
   always_comb begin
     if (i_rst_n) begin
       for (int p = 0; p < NUM_EGRESS; p++) begin
@@ -238,6 +239,53 @@ module fv_tc_ctx
       if (u_dut.take[PORT_LOCAL]) assume (!u_dut.gen_pend_r || u_dut.base_grant[WR_GEN]);
     end
   end
+`else
+  // A and B run at 1 Gb/s at most, so a frame takes over 100 cycles. C takes a
+  // 32-bit beat a cycle. Its PTP records need 46 bytes of their own frame, but
+  // an event frame that ends just after its decision word is 4 beats long. The
+  // generator builds one frame of at least eight words at a time.
+  localparam logic [NUM_EGRESS-1:0][6:0] FRAME_GAP = {7'd4, 7'd100, 7'd100};  // C, B, A
+  localparam logic [NUM_EGRESS-1:0][6:0] PTP_GAP = {7'd12, 7'd100, 7'd100};
+
+  logic [NUM_EGRESS-1:0][6:0] since_hdr_r;  // cycles since the last record, saturated
+  logic [NUM_EGRESS-1:0][6:0] since_ptp_r;
+  logic [NUM_EGRESS-1:0][6:0] since_eof_r;
+  logic [6:0] since_gen_r;
+
+  function automatic logic [6:0] count_up(input logic [6:0] count);
+    return (count == '1) ? count : count + 7'd1;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_hdr_r <= '1;
+      since_ptp_r <= '1;
+      since_eof_r <= '1;
+      since_gen_r <= '1;
+    end else begin
+      for (int p = 0; p < NUM_EGRESS; p++) begin
+        since_hdr_r[p] <= i_hdr_valid[p] ? 7'd1 : count_up(since_hdr_r[p]);
+        since_ptp_r[p] <= i_ptp_valid[p] ? 7'd1 : count_up(since_ptp_r[p]);
+        since_eof_r[p] <= i_eof_valid[p] ? 7'd1 : count_up(since_eof_r[p]);
+      end
+      since_gen_r <= i_gen_take ? 7'd1 : count_up(since_gen_r);
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      for (int p = 0; p < NUM_EGRESS; p++) begin
+        if (i_hdr_valid[p]) assume (since_hdr_r[p] >= FRAME_GAP[p]);
+        if (i_ptp_valid[p]) assume (since_ptp_r[p] >= PTP_GAP[p]);
+        if (i_eof_valid[p]) assume (since_eof_r[p] >= FRAME_GAP[p]);
+        if (u_dut.f1_valid_r[p]) assert (!u_dut.f2_valid_r[p] || u_dut.base_grant[p]);
+        if (u_dut.end_go[p]) assert (!u_dut.end_pend_r[p] || u_dut.origin_grant[p]);
+      end
+      if (i_gen_take) assume (since_gen_r >= 7'd8);
+      if (u_dut.take[PORT_LOCAL]) assert (!u_dut.gen_pend_r || u_dut.base_grant[WR_GEN]);
+    end
+  end
+`endif
 
   // ---------------------------------------------------------------------------
   // PROPERTIES
