@@ -12,3 +12,4 @@ rtl/ptp/bnt_tc_fu.sv
 rtl/ptp/bnt_tc_sample.sv
 rtl/ptp/bnt_tc.sv
 dv/tc/tb_tc.sv
+-f dv/formal/bind/tc.f
