@@ -51,34 +51,46 @@ module tb_dup;
   // REFERENCE TABLE
   // ---------------------------------------------------------------------------
   // Entries are kept per {way, set} with the absolute tick of their
-  // allocation, so the reference ages never wrap.
+  // allocation, so the reference ages never wrap. An entry whose way depends
+  // on a doubtful entry below it floats, with the ways it may sit in.
   typedef struct {
-    logic [MAC_W-1:0] mac;
-    logic [SEQ_W-1:0] seq;
-    dup_bits_t        bits;
-    longint           born;
-    int               copies[NUM_EGRESS];
+    logic [MAC_W-1:0]    mac;
+    logic [SEQ_W-1:0]    seq;
+    dup_bits_t           bits;
+    longint              born;
+    int                  copies[NUM_EGRESS];
+    bit                  doubtful;  // may be gone from the table
+    logic [DUP_WAYS-1:0] ways;
   } ref_entry_t;
 
+  // Requests are applied to the reference at their response, in order. A
+  // flush waits in the same queue for the requests accepted before it.
   typedef struct {
-    logic [DUP_TAG_W-1:0] tag;
-    bit                   hit;
-    dup_bits_t            old_bits;
-    longint               accepted;
-    bit                   tracked;   // key and fwd_a watched by a_one_win_per_window
-    bit                   set_a;
-    bit                   clear_a;
-  } expect_t;
+    bit       flush;
+    dup_req_t req;
+    longint   now;
+    int       limit;
+    longint   accepted;
+  } access_t;
+
+  typedef enum int {
+    SLOT_FREE,
+    SLOT_LIVE,
+    SLOT_UNSURE
+  } slot_state_e;
 
   localparam logic [MAC_W-1:0] TRACKED_MAC = 48'h02_00_5E_00_00_00;
   localparam logic [SEQ_W-1:0] TRACKED_SEQ = 16'h0;
 
   ref_entry_t table_ref                                                         [int];
-  expect_t    expect_q                                                          [$];
+  ref_entry_t floating_q                                                        [$];
+  access_t    access_q                                                          [$];
   int         errors;
   int         responses;
   int         hits;
   int         evictions;
+  int         revived;  // doubtful entries that answered as a hit
+  int         dropped;  // doubtful entries that answered as a miss
   int         lre_dut[NUM_EGRESS][3];  // index 0 unique, 1 duplicate, 2 multi
   int         lre_ref[NUM_EGRESS][3];
   int         lre_checks;
@@ -111,9 +123,39 @@ module tb_dup;
     return way * SETS + set;
   endfunction
 
-  function automatic bit is_live(int index);
-    if (!table_ref.exists(index)) return 1'b0;
-    return (now_ticks - table_ref[index].born) < longint'(limit);
+  function automatic bit live_at(ref_entry_t entry, longint now, int forget);
+    return (now - entry.born) < longint'(forget);
+  endfunction
+
+  function automatic bit holds(ref_entry_t entry, dup_req_t r);
+    return entry.mac == r.mac && entry.seq == r.seq;
+  endfunction
+
+  // A floating or doubtful live entry leaves the state of its slot open
+  function automatic slot_state_e slot_state(int way, int set, longint now, int forget);
+    int index;
+    index = slot(way, set);
+    if (table_ref.exists(index) && live_at(table_ref[index], now, forget)) begin
+      return table_ref[index].doubtful ? SLOT_UNSURE : SLOT_LIVE;
+    end
+    foreach (floating_q[i]) begin
+      if (floating_q[i].ways[way] && live_at(floating_q[i], now, forget)
+          && hash(way, floating_q[i].mac, floating_q[i].seq) == set) begin
+        return SLOT_UNSURE;
+      end
+    end
+    return SLOT_FREE;
+  endfunction
+
+  // The scrubber may already have removed an entry that was no longer live
+  // under the old forget time, so a raise makes every such entry doubtful.
+  function automatic void forget_raised(int old_limit);
+    foreach (table_ref[i]) begin
+      if (!live_at(table_ref[i], now_ticks, old_limit)) table_ref[i].doubtful = 1'b1;
+    end
+    foreach (floating_q[i]) begin
+      if (!live_at(floating_q[i], now_ticks, old_limit)) floating_q[i].doubtful = 1'b1;
+    end
   endfunction
 
   // An entry that leaves counts once on every port that sent it a copy
@@ -127,66 +169,151 @@ module tb_dup;
     foreach (entry.copies[p]) if (entry.copies[p] != 0) lre_ref[p][kind]++;
   endfunction
 
-  function automatic void ref_access(dup_req_t r);
-    expect_t e;
-    int      hit_way;
-    int      victim;
-    longint  oldest_born;
-    int      index;
-    hit_way = -1;
-    for (int w = 0; w < DUP_WAYS; w++) begin
-      index = slot(w, hash(w, r.mac, r.seq));
-      if (is_live(index) && table_ref[index].mac == r.mac && table_ref[index].seq == r.seq) begin
-        if (hit_way >= 0) begin
-          $error("reference table holds one key twice");
-          errors++;
-        end
-        hit_way = w;
-      end
+  // Lowest free way, else the oldest live entry. A doubtful entry below the
+  // first free way, or in a full set, leaves the way open.
+  function automatic void ref_allocate(dup_req_t r, longint now, int forget);
+    ref_entry_t          entry;
+    logic [DUP_WAYS-1:0] ways;
+    slot_state_e         state;
+    int                  first_free;
+    int                  victim;
+    int                  index;
+    longint              oldest_born;
+    entry = '{
+        mac: r.mac,
+        seq: r.seq,
+        bits: r.mask,
+        born: now,
+        copies: '{0, 0, 0},
+        doubtful: 1'b0,
+        ways: '0
+    };
+    if (r.count) entry.copies[r.in_port] = 1;
+    ways       = '0;
+    first_free = -1;
+    for (int w = 0; w < DUP_WAYS && first_free < 0; w++) begin
+      state = slot_state(w, hash(w, r.mac, r.seq), now, forget);
+      if (state != SLOT_LIVE) ways[w] = 1'b1;
+      if (state == SLOT_FREE) first_free = w;
     end
-    e.tag      = r.tag;
-    e.hit      = hit_way >= 0;
-    e.old_bits = '0;
-    e.accepted = cycle;
-    e.tracked  = r.mac == TRACKED_MAC && r.seq == TRACKED_SEQ;
-    e.set_a    = r.op == DUP_OP_SET && r.mask.fwd_a;
-    e.clear_a  = r.op == DUP_OP_CLEAR && r.mask.fwd_a;
-    if (hit_way >= 0) begin
-      index      = slot(hit_way, hash(hit_way, r.mac, r.seq));
-      e.old_bits = table_ref[index].bits;
-      if (r.op == DUP_OP_SET) begin
-        table_ref[index].bits = table_ref[index].bits | r.mask;
-      end else begin
-        table_ref[index].bits = table_ref[index].bits & ~r.mask;
-      end
-      if (r.op == DUP_OP_SET && r.count && table_ref[index].copies[r.in_port] < 3) begin
-        table_ref[index].copies[r.in_port]++;
-      end
-    end else if (r.op == DUP_OP_SET && (r.mask != '0 || r.count)) begin
-      victim = -1;
-      for (int w = 0; w < DUP_WAYS; w++) begin
-        if (victim < 0 && !is_live(slot(w, hash(w, r.mac, r.seq)))) begin
-          victim = w;
-        end
-      end
-      if (victim < 0) begin
-        evictions++;
-        victim = 0;
-        oldest_born = table_ref[slot(0, hash(0, r.mac, r.seq))].born;
-        for (int w = 1; w < DUP_WAYS; w++) begin
-          index = slot(w, hash(w, r.mac, r.seq));
-          if (table_ref[index].born < oldest_born) begin
-            victim = w;
-            oldest_born = table_ref[index].born;
-          end
+
+    if (first_free >= 0 && $onehot(ways)) begin
+      index = slot(first_free, hash(first_free, r.mac, r.seq));
+      if (table_ref.exists(index)) ref_leave(table_ref[index]);
+      entry.ways       = ways;
+      table_ref[index] = entry;
+    end else if (first_free >= 0) begin
+      entry.ways = ways;
+      floating_q.push_back(entry);
+    end else if (ways == '0) begin
+      evictions++;
+      victim      = 0;
+      oldest_born = table_ref[slot(0, hash(0, r.mac, r.seq))].born;
+      for (int w = 1; w < DUP_WAYS; w++) begin
+        index = slot(w, hash(w, r.mac, r.seq));
+        if (table_ref[index].born < oldest_born) begin
+          victim      = w;
+          oldest_born = table_ref[index].born;
         end
       end
       index = slot(victim, hash(victim, r.mac, r.seq));
-      if (table_ref.exists(index)) ref_leave(table_ref[index]);
-      table_ref[index] = '{mac: r.mac, seq: r.seq, bits: r.mask, born: now_ticks, copies: '{0, 0, 0}};
-      if (r.count) table_ref[index].copies[r.in_port] = 1;
+      ref_leave(table_ref[index]);
+      entry.ways       = DUP_WAYS'(1) << victim;
+      table_ref[index] = entry;
+    end else begin
+      // any live entry of the set may be the one evicted
+      for (int w = 0; w < DUP_WAYS; w++) begin
+        index = slot(w, hash(w, r.mac, r.seq));
+        if (table_ref.exists(index) && live_at(table_ref[index], now, forget)) begin
+          table_ref[index].doubtful = 1'b1;
+        end
+        foreach (floating_q[i]) begin
+          if (floating_q[i].ways[w] && live_at(floating_q[i], now, forget)
+              && hash(w, floating_q[i].mac, floating_q[i].seq) == hash(w, r.mac, r.seq)) begin
+            floating_q[i].doubtful = 1'b1;
+          end
+        end
+      end
+      entry.ways = '1;
+      floating_q.push_back(entry);
     end
-    expect_q.push_back(e);
+  endfunction
+
+  // Applies one request when its response arrives. A doubtful entry may
+  // answer as a hit or as a miss, and the response decides which.
+  function automatic void ref_access(access_t access, dup_rsp_t rsp, output bit hit,
+                                     output dup_bits_t old_bits);
+    dup_req_t   r;
+    ref_entry_t entry;
+    int         found;
+    int         index;
+    int         float_index;
+    r           = access.req;
+    found     = 0;
+    index       = -1;
+    float_index = -1;
+    for (int w = 0; w < DUP_WAYS; w++) begin
+      if (table_ref.exists(slot(w, hash(w, r.mac, r.seq)))) begin
+        entry = table_ref[slot(w, hash(w, r.mac, r.seq))];
+        if (holds(entry, r) && live_at(entry, access.now, access.limit)) begin
+          found++;
+          index = slot(w, hash(w, r.mac, r.seq));
+        end
+      end
+    end
+    foreach (floating_q[i]) begin
+      if (holds(floating_q[i], r) && live_at(floating_q[i], access.now, access.limit)) begin
+        found++;
+        float_index = i;
+      end
+    end
+    if (found > 1) begin
+      $error("reference table holds one key twice");
+      errors++;
+    end
+
+    hit      = 1'b0;
+    old_bits = '0;
+    if (found != 0) begin
+      if (float_index >= 0) entry = floating_q[float_index];
+      else entry = table_ref[index];
+      if (entry.doubtful && !rsp.hit) begin
+        dropped++;
+        ref_leave(entry);
+        if (float_index >= 0) floating_q.delete(float_index);
+        else table_ref.delete(index);
+      end else begin
+        if (entry.doubtful) revived++;
+        hit            = 1'b1;
+        old_bits       = entry.bits;
+        entry.doubtful = 1'b0;
+        if (r.op == DUP_OP_SET) begin
+          entry.bits = entry.bits | r.mask;
+        end else begin
+          entry.bits = entry.bits & ~r.mask;
+        end
+        if (r.op == DUP_OP_SET && r.count && entry.copies[r.in_port] < 3) begin
+          entry.copies[r.in_port]++;
+        end
+        if (float_index >= 0) floating_q[float_index] = entry;
+        else table_ref[index] = entry;
+      end
+    end
+    if (!hit && r.op == DUP_OP_SET && (r.mask != '0 || r.count)) begin
+      ref_allocate(r, access.now, access.limit);
+    end
+  endfunction
+
+  // Flushes that no request is still ahead of
+  function automatic void ref_flushes();
+    while (access_q.size() != 0 && access_q[0].flush) begin
+      void'(access_q.pop_front());
+      foreach (table_ref[i]) ref_leave(table_ref[i]);
+      foreach (floating_q[i]) ref_leave(floating_q[i]);
+      table_ref.delete();
+      floating_q.delete();
+      won = 1'b0;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -195,18 +322,22 @@ module tb_dup;
   // Samples every cycle at the falling edge. The driver changes inputs only
   // just after rising edges.
   always @(negedge clk) begin
-    expect_t e;
+    access_t   access;
+    bit        hit;
+    dup_bits_t old_bits;
+    int        next_limit;
     cycle++;
     sva_win = 1'b0;
     sva_won = 1'b0;
     if (!rst_prev) begin
       won = 1'b0;
       table_ref.delete();
+      floating_q.delete();
       foreach (lre_ref[p, k]) begin
         lre_ref[p][k] = 0;
         lre_dut[p][k] = 0;
       end
-      expect_q.delete();
+      access_q.delete();
       now_ticks  = 0;
       tick_count = 0;
       limit      = 0;
@@ -222,34 +353,39 @@ module tb_dup;
 
     fired = rst_n && req_valid && req_ready;
     if (fired) begin
-      ref_access(req);
+      access_q.push_back('{flush: 1'b0, req: req, now: now_ticks, limit: limit, accepted: cycle});
     end
 
     if (rsp_valid) begin
       responses++;
-      if (expect_q.size() == 0) begin
+      if (access_q.size() == 0) begin
         $error("response without a request");
         errors++;
       end else begin
-        e = expect_q.pop_front();
-        if (rsp.tag != e.tag || rsp.hit != e.hit || rsp.old_bits != e.old_bits) begin
+        access = access_q.pop_front();
+        ref_access(access, rsp, hit, old_bits);
+        if (rsp.tag != access.req.tag || rsp.hit != hit || rsp.old_bits != old_bits) begin
           $error("response tag %0d hit %0b old %03b, expected tag %0d hit %0b old %03b", rsp.tag,
-                 rsp.hit, rsp.old_bits, e.tag, e.hit, e.old_bits);
+                 rsp.hit, rsp.old_bits, access.req.tag, hit, old_bits);
           errors++;
         end
         if (rsp.hit) hits++;
-        if (e.tracked) begin
-          sva_win = e.set_a && !rsp.old_bits.fwd_a;
-          sva_won = won && e.hit;
+
+        // tracked key and fwd_a, watched by a_one_win_per_window
+        if (access.req.mac == TRACKED_MAC && access.req.seq == TRACKED_SEQ) begin
+          sva_win = access.req.op == DUP_OP_SET && access.req.mask.fwd_a && !rsp.old_bits.fwd_a;
+          sva_won = won && hit;
           if (sva_win) won = 1'b1;
-          else if (e.clear_a || !e.hit) won = 1'b0;
+          else if ((access.req.op == DUP_OP_CLEAR && access.req.mask.fwd_a) || !hit) won = 1'b0;
         end
       end
+      ref_flushes();
     end
-    if (expect_q.size() != 0 && cycle - expect_q[0].accepted > RSP_LIMIT) begin
+    if (access_q.size() != 0 && cycle - access_q[0].accepted > RSP_LIMIT) begin
       $error("no response within %0d cycles", RSP_LIMIT);
       errors++;
-      void'(expect_q.pop_front());
+      void'(access_q.pop_front());
+      ref_flushes();
     end
 
     // age clock and forget limit of the next cycle
@@ -259,11 +395,12 @@ module tb_dup;
     end else begin
       tick_count++;
     end
-    limit = (int'(forget_ticks) > AGE_HALF) ? AGE_HALF : int'(forget_ticks);
+    next_limit = (int'(forget_ticks) > AGE_HALF) ? AGE_HALF : int'(forget_ticks);
+    if (next_limit > limit) forget_raised(limit);
+    limit = next_limit;
     if (flush && !flush_busy) begin
-      foreach (table_ref[i]) ref_leave(table_ref[i]);
-      table_ref.delete();
-      won = 1'b0;
+      access_q.push_back('{flush: 1'b1, req: '0, now: now_ticks, limit: limit, accepted: cycle});
+      ref_flushes();
     end
     rst_prev = rst_n;
   end
@@ -316,7 +453,7 @@ module tb_dup;
     int waited;
     drain();
     waited = 0;
-    while (flush_busy || expect_q.size() != 0) begin
+    while (flush_busy || access_q.size() != 0) begin
       @(posedge clk);
       waited++;
       if (waited > ACCEPT_LIMIT) begin
@@ -725,8 +862,8 @@ module tb_dup;
       request(pool_mac(8), 16'($urandom_range(15)), ($urandom_range(4
               ) == 0) ? DUP_OP_CLEAR : DUP_OP_SET, dup_bits_t'($urandom_range(7)));
       if ($urandom_range(3) == 0) idle($urandom_range(12));
-      // A longer forget time would bring back entries the scrubber may or may
-      // not have removed, so the table is flushed with every change.
+      // Flush with every change of timing, so the counts are checked on the
+      // way.
       if (i % 1500 == 1499) begin
         set_timing($urandom_range(4, 30), $urandom_range(16, 64));
         flush_table();
@@ -768,6 +905,8 @@ module tb_dup;
     responses    = 0;
     hits         = 0;
     evictions    = 0;
+    revived      = 0;
+    dropped      = 0;
     lre_checks   = 0;
     cycle        = 0;
     rst_prev     = 1'b0;
@@ -799,6 +938,7 @@ module tb_dup;
 
     $display("tb_dup %s: %0d responses, %0d hits, %0d evictions, %0d count checks, %0d cycles",
              test, responses, hits, evictions, lre_checks, cycle);
+    $display("tb_dup %s: doubtful entries %0d found, %0d gone", test, revived, dropped);
     if (responses == 0) begin
       $error("no response checked");
       errors++;
