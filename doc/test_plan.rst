@@ -223,8 +223,9 @@ in simulation (see Assertions).
    * - ``fv_dup_once``
      - ``bnt_dup``, four sets per way, full-width keys
      - a key wins a bit at most once inside the table window without a
-       clear between
-     - bounded at 24 cycles
+       clear between, and every response comes four cycles after its
+       request with its tag
+     - bounded at 22 cycles, six requests (unbounded proof undecided)
    * - ``fv_cell_alloc``
      - ``bnt_cell_alloc``, 16 cells, four writers
      - no cell is given to two frames, every frame is freed once after its
@@ -243,8 +244,7 @@ about, so no proof passes because its assumptions left nothing to check.
 The transparent clock's context table has no formal proof yet, so the rule
 that no context is handed out while it is owned or while a report or
 Follow_Up against it can still arrive is left to the simulation tests and
-the unit's own assertions. The duplicate table proof stays bounded (see
-``fv_dup_once``).
+the unit's own assertions.
 
 ``fv_own_frame``
   The engine runs with the reboot hold cut to two cycles and every other
@@ -287,14 +287,58 @@ the unit's own assertions. The duplicate table proof stays bounded (see
   without a pop and no pop from an empty one. A clear may come at any time.
 
 ``fv_dup_once``
-  ``bnt_dup`` runs alone. The requests use at most four keys, chosen freely
-  in the first cycle, and the age clock is stopped with a forget time other
-  than zero, so every run stays inside the table window. For one key and
-  one bit, both chosen freely, a test-and-set finds the bit clear at most
-  once unless a test-and-clear of that bit was answered in between. The
-  proof is bounded at 24 cycles (reset, the flush and about nine requests),
-  and a cover task reaches a second win after a clear. Duplicate-discard
-  models gives the engines that were tried for an unbounded proof.
+  ``bnt_dup`` runs alone. Reset is held in the first cycle only, and no
+  flush follows the one after it. The requests use at most four keys,
+  chosen freely in the first cycle, and the age clock is stopped with a
+  forget time that is free but never zero, so no entry ages and none is
+  evicted. For one key and one bit, both chosen freely, a test-and-set
+  finds the bit clear at most once unless a test-and-clear of that bit was
+  answered in between. The harness follows its requests in a delay line,
+  so it also asserts that every response comes four cycles after its
+  request and carries its tag. The cover task reaches a copy that finds
+  the bit set at cycle 13 and a second win after a clear at cycle 15. In
+  simulation the property runs as ``a_win_once`` of
+  ``bnt_dup_once_check``, and the latency and tag as the unit's own
+  ``a_response_latency``.
+
+  The proof is bounded at 22 cycles. The flush after reset ends at cycle
+  6, and requests are accepted from cycle 7 on, one every other cycle, so
+  the bound holds six requests with their responses. We take that to be
+  enough for these reasons:
+
+  - Nothing leaves the table, because nothing ages, nothing is evicted
+    and no second flush comes. Any table the harness can reach is
+    therefore built again by at most four requests, one allocation per
+    key in the order of the first, each with the final bits as its mask.
+  - A request reads its ways one cycle after acceptance and writes them
+    four cycles after, so it overlaps only the request just before it,
+    which the bypass covers. A fault there lets a request miss the update
+    of that one request.
+  - A missed update harms the watched key only when it is the key's own
+    win or allocation. If the request that misses it is on the watched key,
+    it wins again at once, after at most four requests that build the
+    table and the win. If it is on another key and takes the new entry's
+    way, the next request on the watched key wins again, after at most
+    three requests for the other keys. Both need six requests, and idle
+    cycles change nothing while the age clock is stopped.
+
+  Alone on the machine's shared cores, the bounded task passed in 2.4
+  minutes and the cover task in 21 seconds. A bound of 24 cycles (seven
+  requests) was still on its last cycle after six minutes, so we keep the
+  shorter one. With the bypass taken out of a copy of the unit, the
+  bounded task fails at cycle 13.
+
+  We also tried an unbounded proof. The harness was given lemmas that tie
+  the table (every entry at its own set, no key in two ways, a won bit
+  set), the pipeline stages, the words read and decided on and the delay
+  line to one another, with the RAM wrapper replaced by the flat stand-in
+  of ``fv_cell_alloc`` so that every entry could be read. With them,
+  k-induction of depth 3 was still undecided after 9 minutes with
+  Bitwuzla and 5 with Yices, and ABC PDR had not closed after 11 minutes.
+  With the table lemmas alone, k-induction of depth 8 was undecided after
+  13 minutes, and PDR left the property and three lemmas open after 6
+  minutes. These runs shared the machine with other jobs, and none of
+  them is kept.
 
 ``fv_node_table``
   The RAM wrapper is replaced by a model that keeps one set, chosen freely in

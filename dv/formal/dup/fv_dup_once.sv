@@ -14,6 +14,7 @@ module fv_dup_once
 
   localparam int SET_W = 2;
   localparam int KEYS = 4;  // at most four keys, so no key is ever evicted
+  localparam int LATENCY = 4;
 
   logic     rsp_valid;
   dup_rsp_t rsp;
@@ -33,7 +34,8 @@ module fv_dup_once
       .i_forget_ticks(i_forget_ticks),
       .i_tick_cycles (24'd0),
       .i_flush       (1'b0),
-      .o_flush_busy  (flush_busy)
+      .o_flush_busy  (flush_busy),
+      .o_lre         ()
   );
 
   // ---------------------------------------------------------------------------
@@ -42,13 +44,12 @@ module fv_dup_once
   // The age clock is stopped and the forget time is not zero, so entries
   // never age. Together with four keys this keeps every entry inside the
   // table window.
-  logic [    MAC_W-1:0] key_mac       [KEYS];
-  logic [    SEQ_W-1:0] key_seq       [KEYS];
-  logic [          1:0] bit_index;
-  logic                 init_r = 1'b1;
-  logic [DUP_TAG_W-1:0] next_tag_r;
-  logic                 key_ok;
-  logic                 fire;
+  logic [MAC_W-1:0] key_mac       [KEYS];
+  logic [SEQ_W-1:0] key_seq       [KEYS];
+  logic [      1:0] bit_index;
+  logic             init_r = 1'b1;
+  logic             key_ok;
+  logic             fire;
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
@@ -68,52 +69,48 @@ module fv_dup_once
 
   assign fire = i_req_valid && req_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      next_tag_r <= '0;
-    end else if (fire) begin
-      next_tag_r <= next_tag_r + 1'b1;
-    end
-  end
-
   always_comb begin
     assume (i_rst_n == !init_r);
     assume (bit_index < 2'd3);
     assume (i_forget_ticks != '0);
     if (i_req_valid) begin
       assume (key_ok);
-      assume (i_req.tag == next_tag_r);
     end
   end
 
   // ---------------------------------------------------------------------------
   // TRACKING
   // ---------------------------------------------------------------------------
-  // Requests on key 0 are remembered by tag until their response returns.
-  logic [2**DUP_TAG_W-1:0] tracked_r;
-  logic [2**DUP_TAG_W-1:0] sets_r;  // test-and-set of the tracked bit
-  logic [2**DUP_TAG_W-1:0] clears_r;  // test-and-clear of the tracked bit
-  logic                    won_r;  // a set of the tracked bit found it clear
-  logic                    win;
-  logic                    clear_seen;
-  logic                    tracked_bit_old;
+  // Requests on key 0 travel in a delay line that matches the response
+  // latency, which is asserted below.
+  logic [LATENCY-1:0]                fire_d;
+  logic [LATENCY-1:0]                tracked_d;
+  logic [LATENCY-1:0]                sets_d;  // test-and-set of the tracked bit
+  logic [LATENCY-1:0]                clears_d;  // test-and-clear of the tracked bit
+  logic [LATENCY-1:0][DUP_TAG_W-1:0] tag_d;
+  logic                              won_r;  // a set of the tracked bit found it clear
+  logic                              win;
+  logic                              clear_seen;
 
-  assign tracked_bit_old = rsp.old_bits[bit_index];
-  assign win = rsp_valid && tracked_r[rsp.tag] && sets_r[rsp.tag] && !tracked_bit_old;
-  assign clear_seen = rsp_valid && tracked_r[rsp.tag] && clears_r[rsp.tag];
+  assign win = rsp_valid && tracked_d[LATENCY-1] && sets_d[LATENCY-1] && !rsp.old_bits[bit_index];
+  assign clear_seen = rsp_valid && tracked_d[LATENCY-1] && clears_d[LATENCY-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tracked_r <= '0;
-      sets_r    <= '0;
-      clears_r  <= '0;
+      fire_d    <= '0;
+      tracked_d <= '0;
+      sets_d    <= '0;
+      clears_d  <= '0;
+      tag_d     <= '0;
       won_r     <= 1'b0;
     end else begin
-      if (fire) begin
-        tracked_r[i_req.tag] <= (i_req.mac == key_mac[0]) && (i_req.seq == key_seq[0]);
-        sets_r[i_req.tag]    <= (i_req.op == DUP_OP_SET) && i_req.mask[bit_index];
-        clears_r[i_req.tag]  <= (i_req.op == DUP_OP_CLEAR) && i_req.mask[bit_index];
-      end
+      fire_d <= {fire_d[LATENCY-2:0], fire};
+      tracked_d <= {
+        tracked_d[LATENCY-2:0], fire && (i_req.mac == key_mac[0]) && (i_req.seq == key_seq[0])
+      };
+      sets_d <= {sets_d[LATENCY-2:0], (i_req.op == DUP_OP_SET) && i_req.mask[bit_index]};
+      clears_d <= {clears_d[LATENCY-2:0], (i_req.op == DUP_OP_CLEAR) && i_req.mask[bit_index]};
+      tag_d <= {tag_d[LATENCY-2:0], i_req.tag};
       if (win) begin
         won_r <= 1'b1;
       end else if (clear_seen) begin
@@ -131,9 +128,29 @@ module fv_dup_once
     end
   end
 
+  // Response latency, which the delay line relies on
   always_comb begin
     if (i_rst_n) begin
-      cover (rsp_valid && tracked_r[rsp.tag] && sets_r[rsp.tag] && won_r);
+      assert (rsp_valid == fire_d[LATENCY-1]);
+      assert (!rsp_valid || (rsp.tag == tag_d[LATENCY-1]));
+    end
+  end
+
+  // A copy that finds the bit set, and a win again after a clear
+  logic cleared_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cleared_r <= 1'b0;
+    end else if (clear_seen && won_r) begin
+      cleared_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      cover (rsp_valid && tracked_d[LATENCY-1] && sets_d[LATENCY-1] && won_r);
+      cover (win && cleared_r);
     end
   end
 
