@@ -862,8 +862,8 @@ module tb_dup;
       request(pool_mac(8), 16'($urandom_range(15)), ($urandom_range(4
               ) == 0) ? DUP_OP_CLEAR : DUP_OP_SET, dup_bits_t'($urandom_range(7)));
       if ($urandom_range(3) == 0) idle($urandom_range(12));
-      // Flush with every change of timing, so the counts are checked on the
-      // way.
+      // A longer forget time would bring back entries the scrubber may or may
+      // not have removed, so the table is flushed with every change.
       if (i % 1500 == 1499) begin
         set_timing($urandom_range(4, 30), $urandom_range(16, 64));
         flush_table();
