@@ -322,11 +322,11 @@ the unit's own assertions.
     three requests for the other keys. Both need six requests, and idle
     cycles change nothing while the age clock is stopped.
 
-  Alone on the machine's shared cores, the bounded task passed in 2.4
-  minutes and the cover task in 21 seconds. A bound of 24 cycles (seven
-  requests) was still on its last cycle after six minutes, so we keep the
-  shorter one. With the bypass taken out of a copy of the unit, the
-  bounded task fails at cycle 13.
+  On the shared machine, ``make formal-dup_once`` passed in 116 to 148
+  seconds and ``make formal-dup_cover`` in 14 to 18. The same task at 24
+  cycles (seven requests) was still on its last cycle after six minutes,
+  which is why we keep the shorter bound. With the bypass taken out of a
+  copy of the unit, the bounded task fails at cycle 13.
 
   We also tried an unbounded proof. The harness was given lemmas that tie
   the table (every entry at its own set, no key in two ways, a won bit
