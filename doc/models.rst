@@ -289,12 +289,13 @@ test-and-clear of that bit was answered in between.
      - Engine
      - Result
    * - ``bmc``
-     - smtbmc with Bitwuzla, 24 cycles
-     - passes in about six minutes (bounded: reset, flush and about nine
-       requests)
+     - smtbmc with Bitwuzla, 22 cycles
+     - passes in about two minutes (``make formal-dup_once``, 116 s; bounded:
+       reset, flush and six requests with their responses)
    * - ``cover``
      - smtbmc with Bitwuzla
-     - a second set of the tracked bit after a win is reached at cycle 13
+     - a copy that finds the bit set at cycle 13, and a second win after a
+       clear at cycle 15
 
 The proof is bounded. ABC PDR was still at frame 9 after 25 minutes and was
 stopped, and k-induction with smtbmc at depth 12 failed its induction step
@@ -305,7 +306,11 @@ and the response tags to one another. With them, k-induction of depth 2
 with two keys and two sets per way) was still undecided after 10 to 25
 minutes, and PDR with two sets per way and keys cut to four free bits was
 at frame 10 after 20 minutes. These runs shared the machine with other
-jobs. None of them is kept, and ``make formal`` runs the bounded task.
+jobs. A third attempt with invariants on the table, the pipeline stages,
+the words read and a four-cycle delay line of requests was undecided after
+5 to 13 minutes with k-induction and PDR. None of them is kept, and
+``make formal`` runs the bounded task. The harness also asserts that every
+response comes four cycles after its request, with its tag.
 
 With the bypass removed, ``bmc`` fails at cycle 13. The same property runs in
 simulation as ``a_one_win_per_window`` in ``tb_dup``, on a fixed key and

@@ -657,6 +657,13 @@ Duplicate table unit
 ``+TEST=all``, which is how the test list runs it (``dup_unit`` and further
 seeds). Every response is checked against the reference table.
 
+The reference applies each request at its response. When DUP_FORGET is
+raised without a flush, an entry that had expired under the old forget time
+may already be gone, so the reference takes either a hit with its bits or a
+miss from it and then follows the answer. An allocation whose way depends
+on such an entry keeps the ways it may sit in. ``+TEST=all`` meets this
+when ``dup_wrap`` raises the forget time left by ``dup_age``.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 10 70
