@@ -14,6 +14,7 @@ module tb_bqm;
   // PTP queue and its share, from the specification
   localparam int PTP_QUEUE = 2 * NUM_PRIO;
   localparam int MODEL_QUEUES = PTP_QUEUE + 2;  // local and transit half
+  localparam int TOP_QUEUE = PTP_QUEUE - 2;  // local half of priority 7
   localparam int PTP_QUEUE_FRAMES = 32;
   localparam int PTP_SHARE_CELLS = 32;
 
@@ -413,8 +414,8 @@ module tb_bqm;
     if (rd_desc[p] != cur_copy[p].desc) begin
       fail($sformatf("port %0d descriptor mismatch", p));
     end
-    // After a PTP copy one copy of another queue may go ahead of the PTP queue, and
-    // must when one waits.
+    // After a PTP copy one copy of priority 7 may go ahead of the PTP queue, and must
+    // when one waits. The lower priorities never go ahead of it.
     for (int q = 0; q < MODEL_QUEUES; q++) begin
       bit waits;
       waits = (model_q[p][q].size() != 0)
@@ -422,10 +423,10 @@ module tb_bqm;
       if (!waits) begin
         continue;
       end
-      if ((found_q >= PTP_QUEUE) && (q < PTP_QUEUE) && last_ptp[p]) begin
+      if ((found_q >= PTP_QUEUE) && (q >= TOP_QUEUE) && (q < PTP_QUEUE) && last_ptp[p]) begin
         fail($sformatf("port %0d two PTP copies in a row while queue %0d waits", p, q));
-      end else if ((q > found_q) && !((found_q < PTP_QUEUE) && (q >= PTP_QUEUE) && last_ptp[p]))
-          begin
+      end else if ((q > found_q) && !((found_q >= TOP_QUEUE) && (found_q < PTP_QUEUE)
+                                      && (q >= PTP_QUEUE) && last_ptp[p])) begin
         fail($sformatf("port %0d queue %0d sent ahead of waiting queue %0d", p, found_q, q));
       end
     end

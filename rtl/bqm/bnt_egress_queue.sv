@@ -52,6 +52,7 @@ module bnt_egress_queue
   localparam int MY_SLOT = READ_SLOT_BASE + PORT;
   localparam int NEXT_SLOT = READ_SLOT_BASE + PORT + 1;
   localparam int QCNT_W = CELL_W + 1;
+  localparam int TOP_QUEUE = PTP_QUEUE - 2;  // local half of priority 7
   localparam int BYTE_IDX_W = $clog2(WORD_BYTES);
 
   // ---------------------------------------------------------------------------
@@ -66,6 +67,7 @@ module bnt_egress_queue
   logic      [   QUEUE_W-1:0]             sel_low;
   logic      [   QUEUE_W-1:0]             sel_ptp;
   logic                                   low_any;
+  logic                                   top_any;  // a priority 7 copy waits
   logic                                   ptp_any;
   logic                                   last_ptp_r;  // last copy started was a PTP copy
   handle_t                                sel_head;
@@ -138,9 +140,10 @@ module bnt_egress_queue
   // SCHEDULER
   // ---------------------------------------------------------------------------
   // Queue index is {prio, transit}, so the highest non-empty index wins. The PTP queue,
-  // transit half first, goes ahead of them, but after a PTP copy one copy of another
-  // queue goes first if one waits. A flood of PTP-class frames then takes at most half
-  // of the port.
+  // transit half first, goes ahead of them, but after a PTP copy one copy of priority 7
+  // goes first if one waits. Only priority 7 takes turns with PTP messages, because
+  // turns with long best-effort frames would cut the PTP rate to one message per long
+  // frame, and the queued messages would keep the transparent clock's contexts.
   always_comb begin
     sel_low = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -150,9 +153,10 @@ module bnt_egress_queue
       end
     end
     low_any = |nonempty[PTP_QUEUE-1:0];
+    top_any = |nonempty[PTP_QUEUE-1:TOP_QUEUE];
     ptp_any = |nonempty[NUM_QUEUES-1:PTP_QUEUE];
     sel_ptp = nonempty[PTP_QUEUE+1] ? QUEUE_W'(PTP_QUEUE + 1) : QUEUE_W'(PTP_QUEUE);
-    sel = (ptp_any && !(last_ptp_r && low_any)) ? sel_ptp : sel_low;
+    sel = (ptp_any && !(last_ptp_r && top_any)) ? sel_ptp : sel_low;
     any_queued = low_any || ptp_any;
   end
 
@@ -535,6 +539,18 @@ module bnt_egress_queue
   a_finish_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ref_dec |-> i_slot_hot[MY_SLOT])
   else $error("port %0d reference dropped outside its slot", PORT);
+
+  // PTP copies go ahead of priorities 0 to 6, and take turns with priority 7 only
+  a_ptp_ahead_of_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    deq_fire && (sel < QUEUE_W'(TOP_QUEUE)) |-> !ptp_any)
+  else $error("port %0d copy of priority 0 to 6 sent while a PTP copy waits", PORT);
+
+  a_ptp_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    deq_fire && (sel >= QUEUE_W'(TOP_QUEUE)) && (sel < QUEUE_W'(PTP_QUEUE)) && ptp_any
+    |-> last_ptp_r)
+  else $error("port %0d priority 7 copy sent out of turn while a PTP copy waits", PORT);
 `endif
 
 endmodule
