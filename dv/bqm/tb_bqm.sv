@@ -15,6 +15,7 @@ module tb_bqm;
   localparam int PTP_QUEUE = 2 * NUM_PRIO;
   localparam int MODEL_QUEUES = PTP_QUEUE + 2;  // local and transit half
   localparam int TOP_QUEUE = PTP_QUEUE - 2;  // local half of priority 7
+  localparam int TRANSIT_RUN = 4;  // transit PTP copies in a row while the local half waits
   localparam int PTP_QUEUE_FRAMES = 32;
   localparam int PTP_SHARE_CELLS = 32;
 
@@ -170,6 +171,8 @@ module tb_bqm;
   // egress model
   copy_c model_q[NUM_EGRESS][MODEL_QUEUES][$];
   bit last_ptp[NUM_EGRESS];  // last copy started was a PTP copy
+  int transit_all[NUM_EGRESS];  // transit PTP copies since the last local one
+  int transit_waited[NUM_EGRESS];  // of those, while a local PTP copy surely waited
   int sup_model[NUM_RING];  // own supervision copies reserved and not yet gone
   bit sup_zero_r[NUM_RING];  // sup_model was zero at the previous edge
   copy_c cur_copy[NUM_EGRESS];
@@ -383,12 +386,15 @@ module tb_bqm;
     end else begin
       held = '{default: 1'b0};
       last_ptp = '{default: 1'b0};
+      transit_all = '{default: 0};
+      transit_waited = '{default: 0};
     end
   end
 
   // Find the copy at the head of its queue and check order and priority.
   function automatic void start_copy(int p);
     int found_q;
+    bit local_waits;
     found_q = -1;
     for (int q = 0; q < MODEL_QUEUES; q++) begin
       for (int i = 0; i < model_q[p][q].size(); i++) begin
@@ -415,7 +421,11 @@ module tb_bqm;
       fail($sformatf("port %0d descriptor mismatch", p));
     end
     // After a PTP copy one copy of priority 7 may go ahead of the PTP queue, and must
-    // when one waits. The lower priorities never go ahead of it.
+    // when one waits. The lower priorities never go ahead of it. The local half of the
+    // PTP queue may go ahead of its transit half after TRANSIT_RUN transit copies, and
+    // must when it waited through them.
+    local_waits = (model_q[p][PTP_QUEUE].size() != 0)
+        && (model_q[p][PTP_QUEUE][0].commit_time + PRIO_SLACK < sof_valid_time[p]);
     for (int q = 0; q < MODEL_QUEUES; q++) begin
       bit waits;
       waits = (model_q[p][q].size() != 0)
@@ -426,11 +436,27 @@ module tb_bqm;
       if ((found_q >= PTP_QUEUE) && (q >= TOP_QUEUE) && (q < PTP_QUEUE) && last_ptp[p]) begin
         fail($sformatf("port %0d two PTP copies in a row while queue %0d waits", p, q));
       end else if ((q > found_q) && !((found_q >= TOP_QUEUE) && (found_q < PTP_QUEUE)
-                                      && (q >= PTP_QUEUE) && last_ptp[p])) begin
+                                      && (q >= PTP_QUEUE) && last_ptp[p])
+                   && !((found_q == PTP_QUEUE) && (transit_all[p] >= TRANSIT_RUN))) begin
         fail($sformatf("port %0d queue %0d sent ahead of waiting queue %0d", p, found_q, q));
       end
     end
     last_ptp[p] = found_q >= PTP_QUEUE;
+    if (found_q == PTP_QUEUE + 1) begin
+      transit_all[p]++;
+      if (local_waits) begin
+        transit_waited[p]++;
+      end
+      if (transit_waited[p] > TRANSIT_RUN) begin
+        fail($sformatf("port %0d local PTP copy passed over %0d times", p, transit_waited[p]));
+      end
+    end
+    if (found_q == PTP_QUEUE) begin
+      transit_all[p] = 0;
+    end
+    if ((found_q == PTP_QUEUE) || (model_q[p][PTP_QUEUE].size() == 0)) begin
+      transit_waited[p] = 0;
+    end
   endfunction
 
   function automatic void check_word(int p);

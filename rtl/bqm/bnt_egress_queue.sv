@@ -53,6 +53,8 @@ module bnt_egress_queue
   localparam int NEXT_SLOT = READ_SLOT_BASE + PORT + 1;
   localparam int QCNT_W = CELL_W + 1;
   localparam int TOP_QUEUE = PTP_QUEUE - 2;  // local half of priority 7
+  localparam int TRANSIT_RUN = 4;  // transit PTP copies in a row while the local half waits
+  localparam int RUN_W = $clog2(TRANSIT_RUN + 1);
   localparam int BYTE_IDX_W = $clog2(WORD_BYTES);
 
   // ---------------------------------------------------------------------------
@@ -70,6 +72,8 @@ module bnt_egress_queue
   logic                                   top_any;  // a priority 7 copy waits
   logic                                   ptp_any;
   logic                                   last_ptp_r;  // last copy started was a PTP copy
+  logic      [     RUN_W-1:0]             transit_run_r;
+  logic                                   local_turn;
   handle_t                                sel_head;
   logic      [    QCNT_W-1:0]             sel_cnt;
   handle_t                                app_tail;
@@ -144,6 +148,9 @@ module bnt_egress_queue
   // goes first if one waits. Only priority 7 takes turns with PTP messages, because
   // turns with long best-effort frames would cut the PTP rate to one message per long
   // frame, and the queued messages would keep the transparent clock's contexts.
+  // The local half of the PTP queue gets one copy after TRANSIT_RUN transit copies, so
+  // that transit PTP load near the line rate cannot hold interlink event messages, and
+  // their contexts, for as long as it lasts.
   always_comb begin
     sel_low = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -155,7 +162,8 @@ module bnt_egress_queue
     low_any = |nonempty[PTP_QUEUE-1:0];
     top_any = |nonempty[PTP_QUEUE-1:TOP_QUEUE];
     ptp_any = |nonempty[NUM_QUEUES-1:PTP_QUEUE];
-    sel_ptp = nonempty[PTP_QUEUE+1] ? QUEUE_W'(PTP_QUEUE + 1) : QUEUE_W'(PTP_QUEUE);
+    local_turn = nonempty[PTP_QUEUE] && (transit_run_r == RUN_W'(TRANSIT_RUN));
+    sel_ptp = (nonempty[PTP_QUEUE+1] && !local_turn) ? QUEUE_W'(PTP_QUEUE + 1) : QUEUE_W'(PTP_QUEUE);
     sel = (ptp_any && !(last_ptp_r && top_any)) ? sel_ptp : sel_low;
     any_queued = low_any || ptp_any;
   end
@@ -171,13 +179,14 @@ module bnt_egress_queue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      qhead_r     <= '0;
-      qtail_r     <= '0;
-      qcnt_r      <= '0;
-      deq_wait_r  <= 1'b0;
-      deq_drop_r  <= 1'b0;
-      deq_queue_r <= '0;
-      last_ptp_r  <= 1'b0;
+      qhead_r       <= '0;
+      qtail_r       <= '0;
+      qcnt_r        <= '0;
+      deq_wait_r    <= 1'b0;
+      deq_drop_r    <= 1'b0;
+      deq_queue_r   <= '0;
+      last_ptp_r    <= 1'b0;
+      transit_run_r <= '0;
     end else begin
       deq_wait_r <= deq_fire;
       if (deq_fire) begin
@@ -186,6 +195,11 @@ module bnt_egress_queue
       end
       if (deq_fire && !i_flush) begin
         last_ptp_r <= sel >= QUEUE_W'(PTP_QUEUE);
+      end
+      if (!nonempty[PTP_QUEUE] || (deq_fire && (sel == QUEUE_W'(PTP_QUEUE)))) begin
+        transit_run_r <= '0;
+      end else if (deq_fire && (sel == QUEUE_W'(PTP_QUEUE + 1))) begin
+        transit_run_r <= transit_run_r + 1'b1;
       end
 
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -551,6 +565,12 @@ module bnt_egress_queue
     deq_fire && (sel >= QUEUE_W'(TOP_QUEUE)) && (sel < QUEUE_W'(PTP_QUEUE)) && ptp_any
     |-> last_ptp_r)
   else $error("port %0d priority 7 copy sent out of turn while a PTP copy waits", PORT);
+
+  a_local_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    deq_fire && (sel == QUEUE_W'(PTP_QUEUE + 1)) && nonempty[PTP_QUEUE]
+    |-> transit_run_r < RUN_W'(TRANSIT_RUN))
+  else $error("port %0d local PTP copy passed over more than %0d times", PORT, TRANSIT_RUN);
 `endif
 
 endmodule
