@@ -173,6 +173,7 @@ module tb_bqm;
   bit last_ptp[NUM_EGRESS];  // last copy started was a PTP copy
   int transit_all[NUM_EGRESS];  // transit PTP copies since the last local one
   int transit_waited[NUM_EGRESS];  // of those, while a local PTP copy surely waited
+  int local_turns[NUM_EGRESS];  // local PTP copies sent while a transit one waited
   int sup_model[NUM_RING];  // own supervision copies reserved and not yet gone
   bit sup_zero_r[NUM_RING];  // sup_model was zero at the previous edge
   copy_c cur_copy[NUM_EGRESS];
@@ -453,6 +454,10 @@ module tb_bqm;
     end
     if (found_q == PTP_QUEUE) begin
       transit_all[p] = 0;
+      if ((model_q[p][PTP_QUEUE+1].size() != 0)
+          && (model_q[p][PTP_QUEUE+1][0].commit_time + PRIO_SLACK < sof_valid_time[p])) begin
+        local_turns[p]++;
+      end
     end
     if ((found_q == PTP_QUEUE) || (model_q[p][PTP_QUEUE].size() == 0)) begin
       transit_waited[p] = 0;
@@ -1157,12 +1162,12 @@ module tb_bqm;
   // One store-and-forward copy at a given priority, answered before the next is asked.
   // A frame has at most one copy per port, so each copy takes a frame of its own.
   task automatic ask_copy(ref frame_c frames[$], input int port, int prio, output bit ok,
-                          input frame_class_e cls = CLASS_PLAIN);
+                          input frame_class_e cls = CLASS_PLAIN, input bit transit = 1'b0);
     frame_c f;
     copy_c  c;
     int     guard;
     f = frames.pop_front();
-    c = make_copy(f, port, 1'b0, 1'b0);
+    c = make_copy(f, port, 1'b0, transit);
     c.prio = prio;
     set_class(c, cls);
     post_rsv(c);
@@ -1353,6 +1358,68 @@ module tb_bqm;
   endtask
 
   // ---------------------------------------------------------------------------
+  // LOCAL TURN OF THE PTP QUEUE
+  // ---------------------------------------------------------------------------
+  // Port A holds nine transit and three local PTP copies behind a stalled reader. The
+  // model checks that the local half gets a copy after every TRANSIT_RUN transit copies,
+  // which happens twice while transit copies still wait.
+  task automatic ptp_turn_check();
+    localparam int TRANSIT_COPIES = 2 * TRANSIT_RUN + 1;
+    localparam int LOCAL_COPIES = 3;
+    frame_c frames       [$];
+    frame_c copies       [$];
+    bit     ok;
+    int     turns_before;
+    $display("[%0d] phase PTP local turn", cycle);
+    cancel_pct   = 0;
+    commit_delay = 0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ready_pct[p] = 0;
+    end
+    stop  = 1'b0;
+    abort = 1'b0;
+    fork
+      fwd_proc();
+    join_none
+    for (int n = 0; n < 1 + TRANSIT_COPIES + LOCAL_COPIES; n++) begin
+      frames.push_back(fixed_frame(int'(PORT_LOCAL), 60));
+    end
+    foreach (frames[n]) begin
+      write_frame(int'(PORT_LOCAL), frames[n]);
+      if (!frames[n].admitted) begin
+        fail("PTP local turn: frame not admitted to an empty buffer");
+      end
+    end
+    copies = frames;
+
+    // the first copy fills the stalled reader, the rest wait in the two halves
+    ask_copy(copies, int'(PORT_A), 0, ok);
+    for (int n = 0; n < LOCAL_COPIES; n++) begin
+      ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PTP_EVENT, 1'b0);
+      if (!ok) begin
+        fail("PTP local turn: local PTP copy refused");
+      end
+    end
+    for (int n = 0; n < TRANSIT_COPIES; n++) begin
+      ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PTP_EVENT, 1'b1);
+      if (!ok) begin
+        fail("PTP local turn: transit PTP copy refused");
+      end
+    end
+    repeat (PRIO_SLACK + 10) @(posedge clk);
+    turns_before = local_turns[PORT_A];
+    foreach (frames[n]) begin
+      post_release(frames[n]);
+    end
+    ready_pct[PORT_A] = 100;
+    drain("PTP local turn");
+    if (local_turns[PORT_A] - turns_before != 2) begin
+      fail($sformatf(
+           "PTP local turn: %0d local turns, expected 2", local_turns[PORT_A] - turns_before));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SUPERVISION COPIES HELD
   // ---------------------------------------------------------------------------
   task automatic sup_held_check();
@@ -1470,6 +1537,9 @@ module tb_bqm;
     set_defaults();
 
     ptp_share_check();
+    set_defaults();
+
+    ptp_turn_check();
     set_defaults();
 
     sup_held_check();
