@@ -812,6 +812,39 @@ module tb_tc;
     free_q.delete();
   endtask
 
+  // With every owed report in, the free counts no report_cancel.
+  task automatic test_report_none_owed();
+    frame_t   sync_f;
+    frame_t   fu_f;
+    ptp_ctx_t ctx;
+    bit       took;
+    int       cancel_before;
+
+    cancel_before = n_report_cancel;
+    sync_f = make_frame(PORT_A, PTP_SYNC, 1'b1, 16'd1200);
+    send_event(sync_f, handle_t'(340), ctx, took);
+    park(ctx, make_event(handle_t'(340)));
+    fu_f = sync_f;
+    fu_f.msg = PTP_FOLLOW_UP;
+    send_follow_up(fu_f);
+    step(6);
+    check(unpark_q.size() == 1, "held Sync not released");
+    unpark_q.delete();
+    unpark_cycle_q.delete();
+    expect_samples('{expected_sample(sync_f, 1'b1, fu_f)}, "folded Sync");
+    for (int q = 1; q < NUM_EGRESS; q++) begin
+      report[q] = '{ctx: ctx, port: port_e'(q), two_step: 1'b1, ts: '0};
+    end
+    present_reports(3'b110);
+    step(30);
+    check(gen_q.size() == 2, $sformatf("%0d Follow_Up requests for two reports", gen_q.size()));
+    gen_q.delete();
+    free_frame(handle_t'(340));
+    step(6);
+    check(n_report_cancel == cancel_before, "report_cancel counted with every owed report in");
+    free_q.delete();
+  endtask
+
   // Report of a cut-through Sync before its end; bad park; superseded Sync; admit low
   // of a held Sync; release under backpressure.
   task automatic test_edges();
@@ -1170,11 +1203,12 @@ module tb_tc;
     test_fold_window();
     test_ctx_hold();
     test_runt_report();
+    test_report_none_owed();
     check_idle();
 
     step(10);
-    check(n_samples == 16 + FOLD_SWEEP, $sformatf(
-          "%0d servo samples, expected %0d", n_samples, 16 + FOLD_SWEEP));
+    check(n_samples == 17 + FOLD_SWEEP, $sformatf(
+          "%0d servo samples, expected %0d", n_samples, 17 + FOLD_SWEEP));
     check(n_fu_unmatched == 1, $sformatf("fu_unmatched counted %0d, expected 1", n_fu_unmatched));
     check(n_fu_timeout == 2 + NUM_HELD - 3, $sformatf(
           "fu_timeout counted %0d, expected %0d", n_fu_timeout, 2 + NUM_HELD - 3));
