@@ -21,16 +21,21 @@ module bnt_tc_store
   // ---------------------------------------------------------------------------
   // WRITE PORTS
   // ---------------------------------------------------------------------------
-  // Fixed priority: the fold, the generator, then the ports in order. The fold and the
-  // generator write both parts, so both land in the same cycle.
+  // Fixed priority: the fold, the generator, C, then the ring ports in order. The fold
+  // and the generator write both parts, so both land in the same cycle. C goes ahead of
+  // the ring ports because its records can come four cycles apart, while a fold or a
+  // generator take comes at most once in four cycles. A write of C then lands within
+  // two cycles, before the next record of C can replace it.
   function automatic logic [NUM_WR-1:0] grant(input logic [NUM_WR-1:0] req);
     grant = '0;
     if (req[WR_FOLD]) begin
       grant[WR_FOLD] = 1'b1;
     end else if (req[WR_GEN]) begin
       grant[WR_GEN] = 1'b1;
+    end else if (req[PORT_C]) begin
+      grant[PORT_C] = 1'b1;
     end else begin
-      for (int p = NUM_EGRESS - 1; p >= 0; p--) begin
+      for (int p = NUM_RING - 1; p >= 0; p--) begin
         if (req[p]) begin
           grant = NUM_WR'(1) << p;
         end
