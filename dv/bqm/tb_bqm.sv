@@ -14,6 +14,8 @@ module tb_bqm;
   // PTP queue and its share, from the specification
   localparam int PTP_QUEUE = 2 * NUM_PRIO;
   localparam int MODEL_QUEUES = PTP_QUEUE + 2;  // local and transit half
+  localparam int TOP_QUEUE = PTP_QUEUE - 2;  // local half of priority 7
+  localparam int TRANSIT_RUN = 4;  // transit PTP copies in a row while the local half waits
   localparam int PTP_QUEUE_FRAMES = 32;
   localparam int PTP_SHARE_CELLS = 32;
 
@@ -169,6 +171,9 @@ module tb_bqm;
   // egress model
   copy_c model_q[NUM_EGRESS][MODEL_QUEUES][$];
   bit last_ptp[NUM_EGRESS];  // last copy started was a PTP copy
+  int transit_all[NUM_EGRESS];  // transit PTP copies since the last local one
+  int transit_waited[NUM_EGRESS];  // of those, while a local PTP copy surely waited
+  int local_turns[NUM_EGRESS];  // local PTP copies sent while a transit one waited
   int sup_model[NUM_RING];  // own supervision copies reserved and not yet gone
   bit sup_zero_r[NUM_RING];  // sup_model was zero at the previous edge
   copy_c cur_copy[NUM_EGRESS];
@@ -382,12 +387,15 @@ module tb_bqm;
     end else begin
       held = '{default: 1'b0};
       last_ptp = '{default: 1'b0};
+      transit_all = '{default: 0};
+      transit_waited = '{default: 0};
     end
   end
 
   // Find the copy at the head of its queue and check order and priority.
   function automatic void start_copy(int p);
     int found_q;
+    bit local_waits;
     found_q = -1;
     for (int q = 0; q < MODEL_QUEUES; q++) begin
       for (int i = 0; i < model_q[p][q].size(); i++) begin
@@ -413,8 +421,12 @@ module tb_bqm;
     if (rd_desc[p] != cur_copy[p].desc) begin
       fail($sformatf("port %0d descriptor mismatch", p));
     end
-    // After a PTP copy one copy of another queue may go ahead of the PTP queue, and
-    // must when one waits.
+    // After a PTP copy one copy of priority 7 may go ahead of the PTP queue, and must
+    // when one waits. The lower priorities never go ahead of it. The local half of the
+    // PTP queue may go ahead of its transit half after TRANSIT_RUN transit copies, and
+    // must when it waited through them.
+    local_waits = (model_q[p][PTP_QUEUE].size() != 0)
+        && (model_q[p][PTP_QUEUE][0].commit_time + PRIO_SLACK < sof_valid_time[p]);
     for (int q = 0; q < MODEL_QUEUES; q++) begin
       bit waits;
       waits = (model_q[p][q].size() != 0)
@@ -422,14 +434,34 @@ module tb_bqm;
       if (!waits) begin
         continue;
       end
-      if ((found_q >= PTP_QUEUE) && (q < PTP_QUEUE) && last_ptp[p]) begin
+      if ((found_q >= PTP_QUEUE) && (q >= TOP_QUEUE) && (q < PTP_QUEUE) && last_ptp[p]) begin
         fail($sformatf("port %0d two PTP copies in a row while queue %0d waits", p, q));
-      end else if ((q > found_q) && !((found_q < PTP_QUEUE) && (q >= PTP_QUEUE) && last_ptp[p]))
-          begin
+      end else if ((q > found_q) && !((found_q >= TOP_QUEUE) && (found_q < PTP_QUEUE)
+                                      && (q >= PTP_QUEUE) && last_ptp[p])
+                   && !((found_q == PTP_QUEUE) && (transit_all[p] >= TRANSIT_RUN))) begin
         fail($sformatf("port %0d queue %0d sent ahead of waiting queue %0d", p, found_q, q));
       end
     end
     last_ptp[p] = found_q >= PTP_QUEUE;
+    if (found_q == PTP_QUEUE + 1) begin
+      transit_all[p]++;
+      if (local_waits) begin
+        transit_waited[p]++;
+      end
+      if (transit_waited[p] > TRANSIT_RUN) begin
+        fail($sformatf("port %0d local PTP copy passed over %0d times", p, transit_waited[p]));
+      end
+    end
+    if (found_q == PTP_QUEUE) begin
+      transit_all[p] = 0;
+      if ((model_q[p][PTP_QUEUE+1].size() != 0)
+          && (model_q[p][PTP_QUEUE+1][0].commit_time + PRIO_SLACK < sof_valid_time[p])) begin
+        local_turns[p]++;
+      end
+    end
+    if ((found_q == PTP_QUEUE) || (model_q[p][PTP_QUEUE].size() == 0)) begin
+      transit_waited[p] = 0;
+    end
   endfunction
 
   function automatic void check_word(int p);
@@ -1130,12 +1162,12 @@ module tb_bqm;
   // One store-and-forward copy at a given priority, answered before the next is asked.
   // A frame has at most one copy per port, so each copy takes a frame of its own.
   task automatic ask_copy(ref frame_c frames[$], input int port, int prio, output bit ok,
-                          input frame_class_e cls = CLASS_PLAIN);
+                          input frame_class_e cls = CLASS_PLAIN, input bit transit = 1'b0);
     frame_c f;
     copy_c  c;
     int     guard;
     f = frames.pop_front();
-    c = make_copy(f, port, 1'b0, 1'b0);
+    c = make_copy(f, port, 1'b0, transit);
     c.prio = prio;
     set_class(c, cls);
     post_rsv(c);
@@ -1326,6 +1358,68 @@ module tb_bqm;
   endtask
 
   // ---------------------------------------------------------------------------
+  // LOCAL TURN OF THE PTP QUEUE
+  // ---------------------------------------------------------------------------
+  // Port A holds nine transit and three local PTP copies behind a stalled reader. The
+  // model checks that the local half gets a copy after every TRANSIT_RUN transit copies,
+  // which happens twice while transit copies still wait.
+  task automatic ptp_turn_check();
+    localparam int TRANSIT_COPIES = 2 * TRANSIT_RUN + 1;
+    localparam int LOCAL_COPIES = 3;
+    frame_c frames       [$];
+    frame_c copies       [$];
+    bit     ok;
+    int     turns_before;
+    $display("[%0d] phase PTP local turn", cycle);
+    cancel_pct   = 0;
+    commit_delay = 0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ready_pct[p] = 0;
+    end
+    stop  = 1'b0;
+    abort = 1'b0;
+    fork
+      fwd_proc();
+    join_none
+    for (int n = 0; n < 1 + TRANSIT_COPIES + LOCAL_COPIES; n++) begin
+      frames.push_back(fixed_frame(int'(PORT_LOCAL), 60));
+    end
+    foreach (frames[n]) begin
+      write_frame(int'(PORT_LOCAL), frames[n]);
+      if (!frames[n].admitted) begin
+        fail("PTP local turn: frame not admitted to an empty buffer");
+      end
+    end
+    copies = frames;
+
+    // the first copy fills the stalled reader, the rest wait in the two halves
+    ask_copy(copies, int'(PORT_A), 0, ok);
+    for (int n = 0; n < LOCAL_COPIES; n++) begin
+      ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PTP_EVENT, 1'b0);
+      if (!ok) begin
+        fail("PTP local turn: local PTP copy refused");
+      end
+    end
+    for (int n = 0; n < TRANSIT_COPIES; n++) begin
+      ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PTP_EVENT, 1'b1);
+      if (!ok) begin
+        fail("PTP local turn: transit PTP copy refused");
+      end
+    end
+    repeat (PRIO_SLACK + 10) @(posedge clk);
+    turns_before = local_turns[PORT_A];
+    foreach (frames[n]) begin
+      post_release(frames[n]);
+    end
+    ready_pct[PORT_A] = 100;
+    drain("PTP local turn");
+    if (local_turns[PORT_A] - turns_before != 2) begin
+      fail($sformatf(
+           "PTP local turn: %0d local turns, expected 2", local_turns[PORT_A] - turns_before));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SUPERVISION COPIES HELD
   // ---------------------------------------------------------------------------
   task automatic sup_held_check();
@@ -1443,6 +1537,9 @@ module tb_bqm;
     set_defaults();
 
     ptp_share_check();
+    set_defaults();
+
+    ptp_turn_check();
     set_defaults();
 
     sup_held_check();
