@@ -1313,7 +1313,9 @@ Table storage and read ports
   Each part has one write port. The fill and end writes of each ingress
   port, the fold write and the generator take each wait in a register of
   their own. Each port serves the fold first, then the generator take, then
-  A, B and C. The fold and the generator take write both parts, so both
+  C, A and B. C goes ahead of the ring ports because its records can come
+  four core cycles apart, while a fold or a generator take comes at most
+  once in four cycles, so a write of C lands within two cycles. The fold and the generator take write both parts, so both
   land in the same cycle. The header record that takes an entry
   clears its readiness, its frame end and its owed reports in the cycle of
   the take, and sets its header offset from the frame's VLAN and HSR tags,

@@ -747,6 +747,11 @@ free again.
    * - reset in traffic
      - tb_bqm
      - reset in mid-traffic, every cell free after it, then traffic again
+   * - PTP local turn
+     - tb_bqm
+     - nine transit and three local PTP copies behind a stalled reader, the
+       local half gets a copy after every four transit copies, and no copy
+       of priority 0 to 6 goes ahead of a waiting PTP copy
    * - ``bqm_tdm`` (planned)
      - tb_bqm
      - one access per client every eight cycles with all clients at full
