@@ -78,6 +78,9 @@ module bnt_egress_queue
   logic      [    QCNT_W-1:0]             sel_cnt;
   handle_t                                app_tail;
   logic      [    QCNT_W-1:0]             app_cnt;
+  logic                                   app_nonempty;
+  logic      [NUM_QUEUES-1:0][QCNT_W-1:0] qcnt_inc;
+  logic      [NUM_QUEUES-1:0][QCNT_W-1:0] qcnt_dec;
   logic                                   any_queued;
   logic                                   deq_fire;
   logic                                   deq_wait_r;  // descriptor read in flight
@@ -204,15 +207,15 @@ module bnt_egress_queue
 
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (deq_fire && (sel == QUEUE_W'(q))) begin
-          qcnt_r[q] <= sel_cnt - 1'b1;
+          qcnt_r[q] <= qcnt_dec[q];
         end
         if (deq_wait_r && (deq_queue_r == QUEUE_W'(q))) begin
           qhead_r[q] <= next_rdata;
         end
         if (i_app_valid && (i_app_queue == QUEUE_W'(q))) begin
           qtail_r[q] <= i_app_desc.handle;
-          qcnt_r[q]  <= app_cnt + 1'b1;
-          if (app_cnt == '0) begin
+          qcnt_r[q]  <= qcnt_inc[q];
+          if (!nonempty[q]) begin
             qhead_r[q] <= i_app_desc.handle;
           end
         end
@@ -220,20 +223,31 @@ module bnt_egress_queue
     end
   end
 
+  // Every queue has its own incremented and decremented count ready, so the late
+  // scheduler select and append index only pick a result and add no carry chain.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      qcnt_inc[q] = qcnt_r[q] + 1'b1;
+      qcnt_dec[q] = qcnt_r[q] - 1'b1;
+    end
+  end
+
   // Queue lookups by compare, since 18 queues leave unused codes of the index
   always_comb begin
-    sel_head = '0;
-    sel_cnt  = '0;
-    app_tail = '0;
-    app_cnt  = '0;
+    sel_head     = '0;
+    sel_cnt      = '0;
+    app_tail     = '0;
+    app_cnt      = '0;
+    app_nonempty = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (sel == QUEUE_W'(q)) begin
         sel_head = qhead_r[q];
         sel_cnt  = qcnt_r[q];
       end
       if (i_app_queue == QUEUE_W'(q)) begin
-        app_tail = qtail_r[q];
-        app_cnt  = qcnt_r[q];
+        app_tail     = qtail_r[q];
+        app_cnt      = qcnt_r[q];
+        app_nonempty = nonempty[q];
       end
     end
   end
@@ -243,7 +257,7 @@ module bnt_egress_queue
     desc_en   = deq_fire || i_app_valid;
     desc_we   = !deq_fire;
     desc_addr = deq_fire ? sel_head : i_app_desc.handle;
-    next_en   = deq_fire || (i_app_valid && (app_cnt != '0));
+    next_en   = deq_fire || (i_app_valid && app_nonempty);
     next_we   = !deq_fire;
     next_addr = deq_fire ? sel_head : app_tail;
   end
@@ -523,6 +537,10 @@ module bnt_egress_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_app_valid |-> (i_app_queue < QUEUE_W'(NUM_QUEUES)) && (app_cnt < QCNT_W'(NUM_CELLS)))
   else $error("port %0d queue overflow", PORT);
+
+  a_dequeue_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) deq_fire |-> sel_cnt != '0)
+  else $error("port %0d dequeue from an empty queue", PORT);
 
   // every frame has at most one copy queued per port
   logic [NUM_CELLS-1:0] queued_r;
