@@ -21,6 +21,8 @@ module bnt_tc_store
   // ---------------------------------------------------------------------------
   // WRITE PORTS
   // ---------------------------------------------------------------------------
+  localparam int WR_C = int'(PORT_C);
+
   // Fixed priority: the fold, the generator, C, then the ring ports in order. The fold
   // and the generator write both parts, so both land in the same cycle. C goes ahead of
   // the ring ports because its records can come four cycles apart, while a fold or a
@@ -32,8 +34,8 @@ module bnt_tc_store
       grant[WR_FOLD] = 1'b1;
     end else if (req[WR_GEN]) begin
       grant[WR_GEN] = 1'b1;
-    end else if (req[PORT_C]) begin
-      grant[PORT_C] = 1'b1;
+    end else if (req[WR_C]) begin
+      grant[WR_C] = 1'b1;
     end else begin
       for (int p = NUM_RING - 1; p >= 0; p--) begin
         if (req[p]) begin
