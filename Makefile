@@ -61,7 +61,7 @@ FORMAL_RUNS := dup_once:dup/fv_dup_once:bmc dup_cover:dup/fv_dup_once:cover \
                fifo_mem:fifo/fv_fifo:mem fifo_reg:fifo/fv_fifo:reg fifo_cover:fifo/fv_fifo:cover \
                nt_unique:nt/fv_node_table:prove nt_cover:nt/fv_node_table:cover \
                cell_alloc:cell/fv_cell_alloc:bmc cell_cover:cell/fv_cell_alloc:cover \
-               ctx_owner:ctx/fv_tc_ctx:prove ctx_cover:ctx/fv_tc_ctx:cover
+               ctx_owner:ctx/fv_tc_ctx:prove ctx_cover:ctx/fv_tc_ctx:cover ctx_spacing:ctx/fv_tc_ctx:spacing
 FORMAL_NAMES := $(foreach run,$(FORMAL_RUNS),$(firstword $(subst :, ,$(run))))
 
 formal:

@@ -421,19 +421,19 @@ The duplicate table proof stays bounded (see ``fv_dup_once``).
   pairs of entries instead left the induction step undecided after four
   minutes.
 
-  The task ``spacing`` (``fv_tc_ctx.sby``, not in ``make formal``) drops
-  the write timing assumption and checks it from the spacing of the
-  records instead: over 100 cycles between records of A and B, 12 cycles
-  between PTP records of C and 4 between its header or end records (an
-  event frame that ends just after its decision word is four beats long),
-  and 8 cycles between generator takes. It fails at cycle 10 of a bounded
-  run. Frames end on B and C in one cycle, and the end write of C then
-  waits behind the generator take and the end writes of B and A, which
-  are served first. A four-beat event frame on C ends while the fold
-  write has the port, and its end write replaces the one still waiting.
-  The first frame's entry then never gets its origin or its known frame
-  end. This is a known issue of the table, and the ownership proof holds
-  only under the assumption above.
+  The task ``spacing`` (``make formal-ctx_spacing``) drops the write
+  timing assumption and checks it from the spacing of the records instead:
+  over 100 cycles between records of A and B, 12 cycles between PTP records
+  of C and 4 between its header or end records (an event frame that ends
+  just after its decision word is four beats long), and 8 cycles between
+  generator takes. It is a bounded run of 12 cycles. With C served after
+  the ring ports it failed at cycle 10: frames ended on B and C in one
+  cycle, the end write of C waited behind the generator take and the end
+  writes of B and A, and a four-beat event frame on C ended while the fold
+  write had the port, so its end write replaced the one still waiting. C
+  now goes ahead of the ring ports, and the task passes (92 s). The
+  ownership proof still takes the assumption, which this bounded task
+  checks only over its 12 cycles.
 
   The table's assertions on the order of writes and reads (``a_fold_alone``,
   ``a_fold_after_fill``, ``a_patch_current``, ``a_view_current``) are not

@@ -18,16 +18,14 @@
 # - A fold names an owned entry, one fold per port at a time.
 # - A fill, frame end or generator write is taken by the store before the next
 #   one of its writer comes (the table's a_fill_write_free, a_end_write_free
-#   and a_gen_write_free). This is not proved here, and it fails for event
-#   frames of four beats back to back on C (see the spacing task).
+#   and a_gen_write_free). This is not proved here; the spacing task checks
+#   it over a bounded run.
 # - Every other input is free.
 #
 # The prove task is unbounded, by k-induction over the lemmas in the harness.
 # The cover task shows entry 0 taken, held, released and taken again. The
 # spacing task drops the write port timing assumption and checks it from the
-# record spacing of each port instead. It fails at cycle 10, where an end write
-# of C is overwritten behind the fold, the generator take and the end writes of
-# A and B, so it is not part of the formal target.
+# record spacing of each port instead, in a bounded run.
 
 [tasks]
 prove
