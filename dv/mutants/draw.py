@@ -56,6 +56,8 @@ def candidates(files):
 
 
 def shuf(lines, count, seed_file):
+    if not lines or count <= 0:
+        return []
     result = subprocess.run(["shuf", "-n", str(count), f"--random-source={seed_file}"],
                             input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
     return result.stdout.splitlines()
