@@ -274,6 +274,13 @@ module tb_tx_path;
     );
   end
 
+  // The writer here never stalls a frame for longer than the transmit FIFO holds, so the
+  // MAC must never run dry, with or without port disables.
+  logic underrun;
+  int   underruns = 0;
+
+  always @(posedge clk) if (rst_n && underrun) underruns++;
+
   bnt_tx_mac u_mac (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
@@ -285,7 +292,7 @@ module tb_tx_path;
       .o_start     (start[RING]),
       .o_skip      (skip[RING]),
       .o_open      (open[RING]),
-      .o_underrun  (),
+      .o_underrun  (underrun),
       .o_bad       (),
       .o_frame     (),
       .o_tail_drop (),
@@ -656,7 +663,7 @@ module tb_tx_path;
         $display("ring mac: open %0d active %0d enable %0d frame_open %0d cut %0d gmii state %s level %0d",
                  open[RING], active[RING], ring_enable, u_mac.frame_open_r, u_mac.cut_r,
                  u_mac.u_gmii.state_r.name(), u_mac.u_gmii.i_level);
-        $fatal(1, "no frame out for %0d cycles", IDLE_LIMIT);
+        $fatal(1, "watchdog: no frame out for %0d cycles", IDLE_LIMIT);
       end
     end
   end
@@ -687,6 +694,7 @@ module tb_tx_path;
     end
     if (sent[LINK].size() != 0) fail("interlink frames missing at the end");
     if (!toggle_enable && dropped[RING] != 0) fail("ring frames dropped with the port enabled");
+    if (underruns != 0) fail($sformatf("ring: %0d transmit underruns", underruns));
     foreach (reports[path]) begin
       foreach (reports[path][index]) begin
         automatic int found[$] = dropped_ctx[path].find_first_index(x) with (x == reports[path][index].ctx);
