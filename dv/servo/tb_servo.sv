@@ -106,6 +106,8 @@ module tb_servo;
   longint interval_ns;
   int noise_ns;
   int fd;
+  int updates;
+  longint since_sample;  // core cycles the servo saw since the last sample
 
   function automatic void show_now();
     now.rtime     = {res_ns[47:0], res_sub[31:16]};
@@ -132,6 +134,14 @@ module tb_servo;
     shown = tb.en ? {tb.addend_int, tb.addend_frac} : NOMINAL;
     if (ev.sample) $fdisplay(fd, "update,%0d", cycle + 1);
     if (ev.holdover) $fdisplay(fd, "holdover,%0d", cycle + 2);
+    updates = updates + int'(ev.sample);
+
+    // The hold count takes 1 us ticks from the last sample, so holdover cannot come sooner
+    // than HOLDOVER_TIME - 1 us after it.
+    if (ev.holdover && since_sample < (longint'(cfg.holdover_us) - 1) * 384)
+      $error("SERVO holdover %0d cycles after a sample, HOLDOVER_TIME %0d us", since_sample,
+             cfg.holdover_us);
+    since_sample = sample_valid ? 0 : since_sample + 1;
     if (tb.step) begin
       if (step_due != 0) $error("servo step while one is on its way");
       step_due = STEP_SHOW_CYCLES;
@@ -237,6 +247,55 @@ module tb_servo;
   endtask
 
   // ---------------------------------------------------------------------------
+  // COMBINATION WINDOW
+  // ---------------------------------------------------------------------------
+  // A sample of the present time of day, so its offset is 0
+  task automatic present(int port);
+    sample_valid       = 1'b1;
+    sample             = '0;
+    sample.in_port     = port_e'(port);
+    sample.src_port_id = PARENT;
+    sample.seq_id      = seq;
+    sample.in_tod      = dut_now.tod;
+    sample.in_epoch    = dut_now.epoch;
+    sample.origin.sec  = dut_now.tod.sec;
+    sample.origin.ns   = 32'(dut_now.tod.ns);
+    sample.corr        = CF_W'(dut_now.tod.subns);
+    tick();
+    sample_valid = 1'b0;
+  endtask
+
+  // One Sync through ports A and B, the second sample gap cycles after the first
+  task automatic window_pair(longint gap, int want, string what);
+    int first;
+    first = updates;
+    present(0);
+    repeat (gap - 1) tick();
+    present(1);
+    repeat ((cfg.combine_window_us + 2) * 384) tick();
+    seq = seq + 1'b1;
+    if (updates - first != want)
+      $error("SERVO window: %0d updates for two samples %0s, want %0d", updates - first, what,
+             want);
+  endtask
+
+  // The window lasts at most COMBINE_WINDOW us and two cycles. The first pair joins in one
+  // window. The second pair is 8 cycles further apart than that, so it makes two windows.
+  // The run is repeated half a tick later, so the tick phase cannot hide a late close.
+  task automatic check_window(int phase);
+    longint window_cycles;
+    cfg.combine_window_us = 24'd2;
+    window_cycles = longint'(cfg.combine_window_us) * 384;
+    reset_all(0);
+    repeat (phase) tick();
+    present(0);
+    repeat ((cfg.combine_window_us + 2) * 384) tick();
+    seq = seq + 1'b1;
+    window_pair(100, 1, "100 cycles apart");
+    window_pair(window_cycles + 8, 2, "a window and 8 cycles apart");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // RUN
   // ---------------------------------------------------------------------------
   task automatic reset_all(int set);
@@ -321,10 +380,34 @@ module tb_servo;
     // Without skips the holdover timer sees every cycle, so it must outlast a Sync interval
     if (use_rtl) cfg.holdover_us = 24'(2 * interval_ns / 1000);
     if (!$value$plusargs("out_dir=%s", path)) path = ".";
-    fd = $fopen({path, "/servo_unit.csv"}, "w");
     node_ppm = -31.0;
     gm_ppm = 17.5;
     period_ps = CORE_PS / (1.0 + node_ppm * 1.0e-6);
+    updates = 0;
+    since_sample = 0;
+
+    // The window run writes no servo trace, so the model comparison is not made for it
+    if ($test$plusargs("WINDOW")) begin
+      fd = $fopen({path, "/window.log"}, "w");
+      cycle = 0;
+      tod_sec = START_SEC;
+      tod_sub = 0;
+      res_ns = 64'd1_000_000;
+      res_sub = 0;
+      force_addend = NOMINAL;
+      epoch = '0;
+      step_due = 0;
+      seq = 16'd100;
+      gm_zero_ns = 3_700_000.0;
+      show_now();
+      check_window(0);
+      check_window(192);
+      $fclose(fd);
+      $display("SERVO window run done, %0d updates", updates);
+      $finish;
+    end
+
+    fd = $fopen({path, "/servo_unit.csv"}, "w");
     for (int set = first_set; set < first_set + sets; set++) begin
       cycle = 0;
       tod_sec = START_SEC;
