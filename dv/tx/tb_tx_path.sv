@@ -22,6 +22,7 @@ module tb_tx_path;
   int     frames;
   bit     two_step;
   bit     toggle_enable;
+  bit     short_disable;
   bit     mii;
   int     tx_half_ps;
 
@@ -29,6 +30,7 @@ module tb_tx_path;
     if (!$value$plusargs("FRAMES=%d", frames)) frames = 300;
     two_step      = $test$plusargs("TWO_STEP");
     toggle_enable = $test$plusargs("TOGGLE");
+    short_disable = $test$plusargs("SHORT_DISABLE");
     mii           = $test$plusargs("MII");
     tx_half_ps    = mii ? 20000 : 4000;
   end
@@ -412,6 +414,33 @@ module tb_tx_path;
     end
   end
 
+  // With +SHORT_DISABLE the enable drops for the one core cycle in which the MAC takes a
+  // word in mid-frame, between two transmit clock edges. The transmit clock side never
+  // sees such a drop, so the core side alone must close the frame it cuts.
+  bit      ring_open_taken = 1'b0;  // first word of a frame taken, not its last
+  bit      short_low = 1'b0;
+  realtime tx_rise = 0;
+  longint  last_short = 0;
+  int      short_disables = 0;
+
+  always @(posedge tx_clk) tx_rise = $realtime;
+
+  always @(posedge clk) if (mac_valid[RING] && mac_ready[RING]) ring_open_taken <= !mac_word[RING].eof;
+
+  always @(negedge clk) begin
+    if (short_low) begin
+      ring_enable = 1'b1;
+      short_low   = 1'b0;
+    end else if (short_disable && ring_enable && ring_open_taken && mac_valid[RING]
+                 && mac_ready[RING] && !mac_word[RING].sof && cycle - last_short > 3000
+                 && $realtime - tx_rise < 2 * tx_half_ps - 4 * CORE_HALF_PS) begin
+      ring_enable = 1'b0;
+      short_low   = 1'b1;
+      last_short  = cycle;
+      short_disables++;
+    end
+  end
+
   always @(posedge clk) tready <= $urandom_range(0, 3) != 0;
 
   // ---------------------------------------------------------------------------
@@ -693,7 +722,9 @@ module tb_tx_path;
       dropped[RING]++;
     end
     if (sent[LINK].size() != 0) fail("interlink frames missing at the end");
-    if (!toggle_enable && dropped[RING] != 0) fail("ring frames dropped with the port enabled");
+    if (!toggle_enable && !short_disable && dropped[RING] != 0)
+      fail("ring frames dropped with the port enabled");
+    if (short_disable && short_disables == 0) fail("no short disable in mid-frame");
     if (underruns != 0) fail($sformatf("ring: %0d transmit underruns", underruns));
     foreach (reports[path]) begin
       foreach (reports[path][index]) begin
@@ -706,6 +737,7 @@ module tb_tx_path;
     $display("ring: %0d checked, %0d dropped, %0d reports, egress error %0.3f to %0.3f ns",
              checked[RING], dropped[RING], reported[RING], ring_err_min, ring_err_max);
     $display("interlink: %0d checked, %0d reports", checked[LINK], reported[LINK]);
+    if (short_disable) $display("ring: %0d short disables in mid-frame", short_disables);
     foreach (wait_ready[path]) begin
       $display("path %0d: %0d cycles waiting for the entry, %0d for the egress time or values",
                path, wait_ready[path], wait_event[path]);
