@@ -85,7 +85,7 @@ formal-%: force
 	test $$status = PASS
 
 # ---------------------------------------------------------------------------
-# EQUIVALENT MUTANTS (outside CI: about 40 minutes)
+# EQUIVALENT MUTANTS (outside CI: the first nine took about 40 minutes)
 # ---------------------------------------------------------------------------
 # Every proof starts from a fresh copy in BUILD. The proof files name their copy
 # under build/equiv, which is moved to BUILD here.

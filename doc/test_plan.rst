@@ -407,11 +407,14 @@ its own tests first pass.
 The first draw covers the receive, buffer, duplicate, forwarding, transmit,
 register and crossing units (M01 to M30). A second draw adds two rows to
 each of the transparent clock, peer delay, frame generator, transmit patch,
-servo, BMCA, time base and pulse generator (M31 to M46). A row whose test is
-a listed known issue is planted but not run, and it is reported as pending
-until the test passes.
+servo, BMCA, time base and pulse generator (M31 to M46). A third draw adds
+about two rows to every RTL file that had none (M55 to M104), 27 files in
+all. A row whose test is a listed known issue is planted but not run, and it
+is reported as pending until the test passes.
 
-The last ``make mutants`` run gave the tally below.
+The rows up to M54 are counted from the last ``make mutants`` run and the
+single runs before it. The rows of the third draw were each run alone with
+``make mutant-MNN``. Together they gave the tally below.
 
 .. list-table::
    :header-rows: 1
@@ -419,15 +422,21 @@ The last ``make mutants`` run gave the tally below.
    * - Verdict
      - Rows
    * - killed
-     - 44
+     - 78
    * - equivalent (``make equiv``)
-     - 9 (M17, M22, M30, M33, M36, M42, M44, M49, M54)
+     - 18 (M17, M22, M30, M33, M36, M42, M44, M49, M54, M56, M65, M67, M71,
+       M73, M77, M95, M97, M102)
    * - waived
-     - 1 (M27)
-   * - survived, stale, nobuild, norun, time-out, pending
+     - 2 (M27, M69)
+   * - survived
+     - 6 (M68, M74, M75, M76, M79, M87), each waiting for a check that
+       reaches it, as ``dv/mutants/README.rst`` lists
+   * - stale, nobuild, norun, time-out, pending
      - 0
 
-The reasons of the equivalence proofs and of the waiver are in
+Until those six checks are in, ``make mutants`` fails.
+
+The reasons of the equivalence proofs and of the waivers are in
 ``dv/mutants/exempt.tsv``.
 
 CI targets
@@ -468,7 +477,8 @@ CI targets
        from ``dv/mutants/exempt.tsv``
    * - equiv
      - outside CI
-     - the eqy proofs of the nine equivalent survivors (about 40 minutes)
+     - the eqy proofs of the 18 equivalent survivors (the first nine took
+       about 40 minutes on 8 cores)
 
 Release runs
 ------------
