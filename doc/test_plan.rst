@@ -122,7 +122,8 @@ five channels are planned.
 
 The properties of the formal proofs also run in simulation, as checkers
 bound in from ``dv/formal/bind``. The file lists of ``tb_node`` (and so
-``tb_ring`` and ``tb_quad``), ``tb_bqm`` and ``tb_dup`` take them in.
+``tb_ring`` and ``tb_quad``), ``tb_bqm``, ``tb_dup`` and ``tb_tc`` take them
+in.
 
 .. list-table::
    :header-rows: 1
@@ -148,6 +149,14 @@ bound in from ``dv/formal/bind``. The file lists of ``tb_node`` (and so
        clear of that bit, an age tick, a change of the forget time, a flush
        or an eviction
      - node tops, ``tb_dup``
+   * - ``bnt_tc_ctx_check``
+     - ``bnt_tc_ctx``
+     - ``a_named_owned``, ``a_release_unkept``, ``a_take_unnamed`` and the
+       proof's lemmas, with the proof's assumptions on the neighbours
+       (``a_bind_own_port``, ``a_bind_handle_new``, ``a_hold_starts_owned``,
+       ``a_owed_starts_owned``, ``a_wait_from_report``, ``a_view_waiting``,
+       ``a_wait_while_read``)
+     - node tops, ``tb_tc``
 
 The duplicate checker follows one key at a time and lets it go at any
 event that can end an entry without a clear, so it never flags an allowed
@@ -223,8 +232,9 @@ in simulation (see Assertions).
    * - ``fv_dup_once``
      - ``bnt_dup``, four sets per way, full-width keys
      - a key wins a bit at most once inside the table window without a
-       clear between
-     - bounded at 24 cycles
+       clear between, and every response comes four cycles after its
+       request with its tag
+     - bounded at 22 cycles, six requests (unbounded proof undecided)
    * - ``fv_cell_alloc``
      - ``bnt_cell_alloc``, 16 cells, four writers
      - no cell is given to two frames, every frame is freed once after its
@@ -236,15 +246,18 @@ in simulation (see Assertions).
      - no set holds one MAC in two valid ways, and a learn or a lookup by
        MAC hits one way at most
      - unbounded, k-induction of depth 12
+   * - ``fv_tc_ctx``
+     - ``bnt_tc_ctx`` with its store at full size (32 entries), RAM data
+       free
+     - no entry is handed out while it is owned or while a hold, a report,
+       an owed report or a Follow_Up request can still name it, and a frame
+       free hits one entry at most
+     - unbounded, k-induction of depth 2
 
 Every harness also has a cover task that reaches the case the property is
 about, so no proof passes because its assumptions left nothing to check.
 
-The transparent clock's context table has no formal proof yet, so the rule
-that no context is handed out while it is owned or while a report or
-Follow_Up against it can still arrive is left to the simulation tests and
-the unit's own assertions. The duplicate table proof stays bounded (see
-``fv_dup_once``).
+The duplicate table proof stays bounded (see ``fv_dup_once``).
 
 ``fv_own_frame``
   The engine runs with the reboot hold cut to two cycles and every other
@@ -287,14 +300,58 @@ the unit's own assertions. The duplicate table proof stays bounded (see
   without a pop and no pop from an empty one. A clear may come at any time.
 
 ``fv_dup_once``
-  ``bnt_dup`` runs alone. The requests use at most four keys, chosen freely
-  in the first cycle, and the age clock is stopped with a forget time other
-  than zero, so every run stays inside the table window. For one key and
-  one bit, both chosen freely, a test-and-set finds the bit clear at most
-  once unless a test-and-clear of that bit was answered in between. The
-  proof is bounded at 24 cycles (reset, the flush and about nine requests),
-  and a cover task reaches a second win after a clear. Duplicate-discard
-  models gives the engines that were tried for an unbounded proof.
+  ``bnt_dup`` runs alone. Reset is held in the first cycle only, and no
+  flush follows the one after it. The requests use at most four keys,
+  chosen freely in the first cycle, and the age clock is stopped with a
+  forget time that is free but never zero, so no entry ages and none is
+  evicted. For one key and one bit, both chosen freely, a test-and-set
+  finds the bit clear at most once unless a test-and-clear of that bit was
+  answered in between. The harness follows its requests in a delay line,
+  so it also asserts that every response comes four cycles after its
+  request and carries its tag. The cover task reaches a copy that finds
+  the bit set at cycle 13 and a second win after a clear at cycle 15. In
+  simulation the property runs as ``a_win_once`` of
+  ``bnt_dup_once_check``, and the latency and tag as the unit's own
+  ``a_response_latency``.
+
+  The proof is bounded at 22 cycles. The flush after reset ends at cycle
+  6, and requests are accepted from cycle 7 on, one every other cycle, so
+  the bound holds six requests with their responses. We take that to be
+  enough for these reasons:
+
+  - Nothing leaves the table, because nothing ages, nothing is evicted
+    and no second flush comes. Any table the harness can reach is
+    therefore built again by at most four requests, one allocation per
+    key in the order of the first, each with the final bits as its mask.
+  - A request reads its ways one cycle after acceptance and writes them
+    four cycles after, so it overlaps only the request just before it,
+    which the bypass covers. A fault there lets a request miss the update
+    of that one request.
+  - A missed update harms the watched key only when it is the key's own
+    win or allocation. If the request that misses it is on the watched key,
+    it wins again at once, after at most four requests that build the
+    table and the win. If it is on another key and takes the new entry's
+    way, the next request on the watched key wins again, after at most
+    three requests for the other keys. Both need six requests, and idle
+    cycles change nothing while the age clock is stopped.
+
+  On the shared machine, ``make formal-dup_once`` passed in 116 to 148
+  seconds and ``make formal-dup_cover`` in 14 to 18. The same task at 24
+  cycles (seven requests) was still on its last cycle after six minutes,
+  which is why we keep the shorter bound. With the bypass taken out of a
+  copy of the unit, the bounded task fails at cycle 13.
+
+  We also tried an unbounded proof. The harness was given lemmas that tie
+  the table (every entry at its own set, no key in two ways, a won bit
+  set), the pipeline stages, the words read and decided on and the delay
+  line to one another, with the RAM wrapper replaced by the flat stand-in
+  of ``fv_cell_alloc`` so that every entry could be read. With them,
+  k-induction of depth 3 was still undecided after 9 minutes with
+  Bitwuzla and 5 with Yices, and ABC PDR had not closed after 11 minutes.
+  With the table lemmas alone, k-induction of depth 8 was undecided after
+  13 minutes, and PDR left the property and three lemmas open after 6
+  minutes. These runs shared the machine with other jobs, and none of
+  them is kept.
 
 ``fv_node_table``
   The RAM wrapper is replaced by a model that keeps one set, chosen freely in
@@ -312,6 +369,80 @@ the unit's own assertions. The duplicate table proof stays bounded (see
   the choice of the learned way, or the match of one way cut, the induction
   fails. Its concurrent form in simulation is the unit's own
   ``a_set_unique`` and ``a_one_hit``.
+
+``fv_tc_ctx``
+  The context table runs with its store at full size (32 entries). The RAM
+  wrapper is replaced by a model whose read data is free, because no control
+  state of the table depends on the data. The harness asserts in immediate
+  form that a refill picks an unallocated entry, that a take picks an
+  allocated entry that is not owned and that nothing names, and that a
+  release picks an owned entry that no hold, two-step report, owed report
+  or waiting Follow_Up request names. It also asserts that each of these,
+  and every one-step report, names an owned entry, that no Follow_Up
+  answer meets the release of its entry, and that the fill and frame end
+  writes waiting for the store name owned entries. So no entry is handed
+  out while a report or a Follow_Up against it can still arrive. A one-step
+  report needs nothing of its entry after its own cycle, so the entry may
+  be released in that cycle. The harness also checks the table's
+  ``a_view_once`` and ``a_fold_write_together``.
+
+  The proof is unbounded, by k-induction of depth 2, with lemmas that the
+  offered entries are spare and distinct, that bound entries and the
+  entries of the current frames, the fill stage and the generator write
+  are owned, and that the read pipeline of a Follow_Up request carries the
+  entry that was granted. The assumptions are these:
+
+  - Reset is held in the first cycle only, with the neighbours idle in it.
+  - A bind names an entry that its own port took and has neither bound nor
+    given back, and the generator takes only an offered entry.
+  - A path starts a hold or an owed report only on an owned entry, and a
+    report names an entry its path held a cycle before.
+  - A Follow_Up wait starts with a two-step report of its port and keeps
+    that entry, a read is asked for the waiting entry only, and the wait
+    stays while its read is in flight.
+  - A fold names an owned entry, one fold per port at a time.
+  - A fill, frame end or generator write is taken by the store before the
+    next one of its writer comes (the table's ``a_fill_write_free``,
+    ``a_end_write_free`` and ``a_gen_write_free``). This is not proved, and
+    it does not always hold (see below).
+  - Every other input is free.
+
+  Every assumption on the neighbours also runs in simulation, in
+  ``bnt_tc_ctx_check`` or as the table's own assertions. The cover task
+  reaches entry 0 taken by A, held by the path of B, released and taken
+  again by B at step 7. With the hold taken out of the release condition
+  (a deliberate fault in a copy of the unit), the induction fails, and a
+  bounded run of the same harness releases an entry held by the path of B
+  at step 3.
+
+  A frame free hits one entry at most. This is checked for one handle of
+  free choice, which stands for every handle, under the assumption that an
+  admitted frame takes a handle that no stored frame holds. A lemma over all
+  pairs of entries instead left the induction step undecided after four
+  minutes.
+
+  The task ``spacing`` (``fv_tc_ctx.sby``, not in ``make formal``) drops
+  the write timing assumption and checks it from the spacing of the
+  records instead: over 100 cycles between records of A and B, 12 cycles
+  between PTP records of C and 4 between its header or end records (an
+  event frame that ends just after its decision word is four beats long),
+  and 8 cycles between generator takes. It fails at cycle 10 of a bounded
+  run. Frames end on B and C in one cycle, and the end write of C then
+  waits behind the generator take and the end writes of B and A, which
+  are served first. A four-beat event frame on C ends while the fold
+  write has the port, and its end write replaces the one still waiting.
+  The first frame's entry then never gets its origin or its known frame
+  end. This is a known issue of the table, and the ownership proof holds
+  only under the assumption above.
+
+  The table's assertions on the order of writes and reads (``a_fold_alone``,
+  ``a_fold_after_fill``, ``a_patch_current``, ``a_view_current``) are not
+  part of the proof and run in simulation only. ``a_fold_alone`` closed as
+  well, with two lemmas on the read slots, but it made the proof about four
+  times slower, so it was left out.
+
+  The proof took 39 s to 112 s and the cover task 31 s to 51 s on one core
+  of a shared machine (``make formal-ctx_owner``, ``make formal-ctx_cover``).
 
 ``fv_cell_alloc``
   The allocator runs with its size parameter at 16 cells and the slots
@@ -465,8 +596,8 @@ CI targets
      - the two Murphi models
    * - formal
      - CI
-     - ``fv_own_frame``, ``fv_fifo``, ``fv_dup_once`` and
-       ``fv_node_table``, with their cover tasks
+     - ``fv_own_frame``, ``fv_fifo``, ``fv_dup_once``,
+       ``fv_node_table`` and ``fv_tc_ctx``, with their cover tasks
    * - coverage
      - CI
      - line and branch coverage of the RTL in Verilator, and the cover
@@ -535,6 +666,13 @@ Duplicate table unit
 ``tb_dup`` picks one test with ``+TEST`` or runs them all in this order with
 ``+TEST=all``, which is how the test list runs it (``dup_unit`` and further
 seeds). Every response is checked against the reference table.
+
+The reference applies each request at its response. When DUP_FORGET is
+raised without a flush, an entry that had expired under the old forget time
+may already be gone, so the reference takes either a hit with its bits or a
+miss from it and then follows the answer. An allocation whose way depends
+on such an entry keeps the ways it may sit in. ``+TEST=all`` meets this
+when ``dup_wrap`` raises the forget time left by ``dup_age``.
 
 .. list-table::
    :header-rows: 1
