@@ -90,7 +90,7 @@ formal-%: force
 # ---------------------------------------------------------------------------
 # Every proof starts from a fresh copy in BUILD. The proof files name their copy
 # under build/equiv, which is moved to BUILD here.
-EQUIV_MUTANTS := M17 M22 M30 M33 M36 M42 M44 M49 M54 M56 M65 M67 M73 M77 M95 M97 M102
+EQUIV_MUTANTS := M17 M22 M30 M33 M36 M42 M44 M49 M54 M56 M65 M67 M71 M73 M77 M95 M97 M102
 
 equiv:
 	@rm -rf $(BUILD)/equiv $(BUILD)/eqy; mkdir -p $(BUILD)/equiv
