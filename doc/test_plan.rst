@@ -553,19 +553,19 @@ single runs before it. The rows of the third draw were each run alone with
    * - Verdict
      - Rows
    * - killed
-     - 78
+     - 79
    * - equivalent (``make equiv``)
      - 18 (M17, M22, M30, M33, M36, M42, M44, M49, M54, M56, M65, M67, M71,
        M73, M77, M95, M97, M102)
    * - waived
      - 2 (M27, M69)
    * - survived
-     - 6 (M68, M74, M75, M76, M79, M87), each waiting for a check that
-       reaches it, as ``dv/mutants/README.rst`` lists
+     - 5 (M68, M74, M75, M76, M87), each waiting for a check that reaches
+       it, as ``dv/mutants/README.rst`` lists
    * - stale, nobuild, norun, time-out, pending
      - 0
 
-Until those six checks are in, ``make mutants`` fails.
+Until those five checks are in, ``make mutants`` fails.
 
 The reasons of the equivalence proofs and of the waivers are in
 ``dv/mutants/exempt.tsv``.
