@@ -86,11 +86,11 @@ formal-%: force
 	test $$status = PASS
 
 # ---------------------------------------------------------------------------
-# EQUIVALENT MUTANTS (outside CI: about 40 minutes)
+# EQUIVALENT MUTANTS (outside CI: the first nine took about 40 minutes)
 # ---------------------------------------------------------------------------
 # Every proof starts from a fresh copy in BUILD. The proof files name their copy
 # under build/equiv, which is moved to BUILD here.
-EQUIV_MUTANTS := M17 M22 M30 M33 M36 M42 M44 M49 M54
+EQUIV_MUTANTS := M17 M22 M30 M33 M36 M42 M44 M49 M54 M56 M65 M67 M71 M73 M77 M95 M97 M102
 
 equiv:
 	@rm -rf $(BUILD)/equiv $(BUILD)/eqy; mkdir -p $(BUILD)/equiv
