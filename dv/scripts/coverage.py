@@ -31,6 +31,12 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--timescale", "1ps/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2",
 ]
+# A random start builds the top again with --x-initial unique and runs it with
+# +verilator+rand+reset+2, which gives every variable that has no initializer a
+# value drawn from +verilator+seed at time zero. The testbench variables are
+# drawn too, so only testbenches that set every variable before use are run so.
+RANDOM_FLAGS = ["--x-initial", "unique"]
+RANDOM_SUFFIX = "_rand"
 RUN_LIMIT_S = 1200
 
 
@@ -44,26 +50,30 @@ def run_logged(command, log, cwd=None, timeout=None):
             return "timeout"
 
 
-def build(top, out, jobs):
+def build(target, out, jobs):
     root = pathlib.Path.cwd()
-    obj = out / "obj" / top
+    top = target.removesuffix(RANDOM_SUFFIX)
+    extra = RANDOM_FLAGS if target.endswith(RANDOM_SUFFIX) else []
+    obj = out / "obj" / target
     obj.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "--Mdir", str(obj),
+    command = ["verilator", *VERILATOR_FLAGS, *extra, "--top-module", top, "--Mdir", str(obj),
                "-j", str(jobs), "-CFLAGS", f"-I{root}/sw -I{root}/dv/model", *TOPS[top]]
     start = time.time()
-    status = run_logged(command, out / f"build_{top}.log")
-    return top, status, time.time() - start
+    status = run_logged(command, out / f"build_{target}.log")
+    return target, status, time.time() - start
 
 
 def simulate(test, out):
-    name, top, seed, plusargs = test
+    name, target, seed, plusargs = test
     run_dir = out / "run" / name
     run_dir.mkdir(parents=True, exist_ok=True)
     data = run_dir / "coverage.dat"
     if data.exists():
         data.unlink()
-    binary = (out / "obj" / top / f"V{top}").resolve()
-    command = [str(binary), f"+verilator+seed+{seed}",
+    top = target.removesuffix(RANDOM_SUFFIX)
+    binary = (out / "obj" / target / f"V{top}").resolve()
+    random = ["+verilator+rand+reset+2"] if target.endswith(RANDOM_SUFFIX) else []
+    command = [str(binary), f"+verilator+seed+{seed}", *random,
                f"+verilator+coverage+file+{data.resolve()}", f"+out_dir={run_dir.resolve()}",
                *plusargs]
     start = time.time()
@@ -90,16 +100,20 @@ def read_tests(test_list, chosen_list):
         words = listed[name]
         if words[3] != "pass":
             sys.exit(f"coverage: {name} is listed {words[3]}, only passing tests are run")
-        if "+RANDOM_STATE" in words[4:]:
-            sys.exit(f"coverage: {name} starts from a random state, which is not run here")
         if words[1] not in TOPS:
             sys.exit(f"coverage: no Verilator build for top {words[1]}")
-        tests.append((name, words[1], words[2], words[4:]))
+        target = words[1] + (RANDOM_SUFFIX if "+RANDOM_STATE" in words[4:] else "")
+        tests.append((name, target, words[2], words[4:]))
     return tests
 
 
 # COVERAGE DATA
 def read_points(path):
+    """Line and branch points keyed by source, cover points keyed by name.
+
+    A cover property is named by its module and label, a covergroup bin by its
+    group, point and bin, so the instances of one checker in a ring or in
+    several testbenches fall together."""
     points = {}
     for line in path.read_text(errors="replace").splitlines():
         if not line.startswith("C "):
@@ -107,17 +121,33 @@ def read_points(path):
         match = re.fullmatch(r"C '(.*)' (\d+)", line)
         if not match:
             sys.exit(f"coverage: unparsed line in {path}: {line[:80]}")
-        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
-        kind = fields["page"].split("/")[0]
-        key = (kind, fields["f"], int(fields["l"]), fields.get("n", ""), fields.get("o", ""),
-               fields.get("h", "") if kind == "v_user" else "")
-        lines = set()
-        for part in fields.get("S", fields["l"]).split(","):
-            low, _, high = part.partition("-")
-            lines.update(range(int(low), int(high or low) + 1))
-        count = int(match.group(2))
+        try:
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+            kind = fields["page"].split("/")[0]
+            count = int(match.group(2))
+            if kind == "v_user":
+                module = fields["page"].split("/", 1)[1]
+                key = (kind, fields["f"], 0, "", f"{module}.{fields['o']}", "property")
+                lines = {int(fields["l"])}
+            elif kind == "v_covergroup":
+                key = (kind, fields["f"], 0, "", fields["h"],
+                       "cross" if fields.get("cross") == "1" else "bin")
+                lines = {int(fields["l"])}
+            else:
+                key = (kind, fields["f"], int(fields["l"]), fields.get("n", ""),
+                       fields.get("o", ""), "")
+                lines = set()
+                for part in fields.get("S", fields["l"]).split(","):
+                    low, _, high = part.partition("-")
+                    lines.update(range(int(low), int(high or low) + 1))
+        except (KeyError, ValueError, IndexError):
+            sys.exit(f"coverage: unparsed line in {path}: {line[:80]}")
         if key in points:
-            points[key] = (points[key][0] | lines, max(points[key][1], count))
+            old_lines, old_count = points[key]
+            if kind in ("v_user", "v_covergroup"):
+                points[key] = (old_lines | lines, old_count + count)
+            else:
+                points[key] = (old_lines | lines, max(old_count, count))
         else:
             points[key] = (lines, count)
     return points
@@ -153,7 +183,7 @@ def read_exclusions(path):
             sys.exit(f"coverage: {path}:{number} needs a file, a match and a reason")
         pattern, match, reason = fields
         if match not in ("ifndef SYNTHESIS", "not instantiated") and not match.startswith(
-                ("line ", "function ")):
+                ("line ", "function ", "bin ")):
             sys.exit(f"coverage: {path}:{number} has an unknown match {match!r}")
         rows.append({"row": number, "file": pattern, "match": match, "reason": reason,
                      "hits": 0})
@@ -168,6 +198,8 @@ def excluded_lines(rows, file_name, cache):
         result = []
         for row in rows:
             if not fnmatch.fnmatch(file_name, row["file"]):
+                continue
+            if row["match"].startswith("bin "):
                 continue
             if row["match"] == "ifndef SYNTHESIS":
                 result.append((row, simulation_only_lines(source)))
@@ -196,13 +228,22 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def excluded_bin(rows, file_name, name):
+    for row in rows:
+        if (row["match"].startswith("bin ") and fnmatch.fnmatch(file_name, row["file"])
+                and fnmatch.fnmatch(name, row["match"][len("bin "):])):
+            row["hits"] += 1
+            return row
+    return None
+
+
 def report(points, rows, minimum, out):
     files = {}
-    user = []
+    bins = []
     cache = {}
-    for (kind, file_name, line, _, comment, hier), (lines, count) in points.items():
-        if kind == "v_user":
-            user.append((file_name, line, comment, hier, count))
+    for (kind, file_name, line, _, name, form), (lines, count) in points.items():
+        if kind in ("v_user", "v_covergroup"):
+            bins.append((file_name, name, form, count))
             continue
         if not file_name.startswith("rtl/") or kind not in ("v_line", "v_branch"):
             continue
@@ -223,10 +264,10 @@ def report(points, rows, minimum, out):
             entry["branches"][0] += count > 0
             entry["branches"][1] += 1
 
+    problems = []
     listed = sorted(str(p) for p in pathlib.Path("rtl").rglob("*.sv"))
     text = [f"{'file':44} {'lines':>15} {'branches':>15}"]
     total = [0, 0, 0, 0]
-    unmeasured = []
     for file_name in listed:
         entry = files.get(file_name)
         if entry is None:
@@ -237,45 +278,54 @@ def report(points, rows, minimum, out):
             for row in unused:
                 row["hits"] += 1
             if re.search(r"^\s*always", source, re.M) and not unused:
-                unmeasured.append(file_name)
+                problems.append(f"{file_name} holds logic but no coverage point")
             continue
         line_hit = sum(entry["lines"].values())
         line_all = len(entry["lines"])
         branch_hit, branch_all = entry["branches"]
         total = [total[0] + line_hit, total[1] + line_all, total[2] + branch_hit,
                  total[3] + branch_all]
-        text.append(f"{file_name:44} {line_hit:5}/{line_all:<5} {percent(line_hit, line_all):5.1f}%"
-                    f" {branch_hit:5}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f}%")
+        line_pct = percent(line_hit, line_all)
+        branch_pct = percent(branch_hit, branch_all)
+        low = [what for what, pct in (("lines", line_pct), ("branches", branch_pct))
+               if pct < minimum]
+        text.append(f"{file_name:44} {line_hit:5}/{line_all:<5} {line_pct:5.1f}%"
+                    f" {branch_hit:5}/{branch_all:<5} {branch_pct:5.1f}%"
+                    + ("  BELOW " + " ".join(low) if low else ""))
+        for what in low:
+            problems.append(f"{file_name} {what} under {minimum:.0f}%")
     line_pct = percent(total[0], total[1])
     branch_pct = percent(total[2], total[3])
-    both_pct = percent(total[0] + total[2], total[1] + total[3])
     text.append(f"{'total':44} {total[0]:5}/{total[1]:<5} {line_pct:5.1f}%"
                 f" {total[2]:5}/{total[3]:<5} {branch_pct:5.1f}%")
-    text.append(f"lines and branches together: {both_pct:.1f}% (target {minimum:.0f}%)")
+    text.append(f"each file must reach {minimum:.0f}% of its lines and of its branches")
 
     text.append("")
     text.append("cover points (cover properties and covergroup bins):")
-    for file_name, line, comment, hier, count in sorted(user):
-        text.append(f"  {'hit ' if count else 'MISS'} {count:8} {file_name}:{line} {hier} {comment}")
-    if not user:
+    hit = 0
+    for file_name, name, form, count in sorted(bins):
+        row = None if count else excluded_bin(rows, file_name, name)
+        state = "hit " if count else ("excl" if row else "MISS")
+        text.append(f"  {state} {count:8} {form:8} {name}  ({file_name})")
+        hit += count > 0
+        if not count and not row:
+            problems.append(f"cover point {name} is not hit")
+    text.append(f"  {hit} of {len(bins)} hit")
+    if not bins:
         text.append("  none in the build")
+        problems.append("no cover point in the build")
 
-    stale = [row for row in rows if row["hits"] == 0]
     text.append("")
     for row in rows:
         text.append(f"exclusion row {row['row']}: {row['hits']} points ({row['file']}, {row['match']})")
-    for row in stale:
-        text.append(f"exclusion row {row['row']} matches no coverage point")
-    (out / "report.txt").write_text("\n".join(text) + "\n")
+        if row["hits"] == 0:
+            problems.append(f"exclusion row {row['row']} matches no coverage point")
+    (out / "report.txt").write_text("\n".join(text + [""] + [f"coverage: {item}"
+                                                            for item in problems]) + "\n")
     print("\n".join(text))
-    failed = bool(unmeasured)
-    for file_name in unmeasured:
-        print(f"coverage: {file_name} holds a module but no coverage point")
-    for name, pct in (("line", line_pct), ("branch", branch_pct)):
-        if pct < minimum:
-            print(f"coverage: {name} coverage {pct:.1f}% is below {minimum:.0f}%")
-            failed = True
-    return not failed and not stale
+    for item in problems:
+        print(f"coverage: {item}")
+    return not problems
 
 
 def main():
@@ -297,7 +347,7 @@ def main():
     start = time.time()
 
     if not args.report_only:
-        tops = sorted({test[1] for test in tests}, key=lambda top: top != "tb_node")
+        tops = sorted({test[1] for test in tests}, key=lambda top: not top.startswith("tb_node"))
         with concurrent.futures.ThreadPoolExecutor(len(tops)) as pool:
             for top, status, seconds in pool.map(lambda t: build(t, out, args.jobs), tops):
                 print(f"build {top}: {'ok' if status == 0 else 'FAILED'} {seconds:.0f} s")
