@@ -22,3 +22,4 @@ dv/tb/tb_clock_probe.sv
 dv/model/bnt_model_ptp.c
 dv/model/bnt_model_sup.c
 -f dv/formal/bind/node.f
+-f dv/cover/node.f
