@@ -354,37 +354,48 @@ the unit's own assertions. The duplicate table proof stays bounded (see
 Coverage
 --------
 
-Line and branch coverage is measured in Verilator and must reach 90% of the
-RTL, lines and branches each, with every exclusion given a reason beside it.
-``make coverage`` builds each testbench top that the tests of
-``dv/coverage/runs.list`` need with line and user coverage, runs those tests
-with their seeds and plusargs, merges the data and prints lines and
-branches per RTL file and in total. It fails when a build or a run fails,
-when a file with an ``always`` block has no coverage point, when an
-exclusion matches nothing, or when lines or branches are under 90%. Known tests and
-``+RANDOM_STATE`` lines are not run, because Verilator's random start also
-randomizes the testbench.
+Line and branch coverage is measured in Verilator. Every RTL file must
+reach 90% of its lines and 90% of its branches on its own, and every cover
+bin must be hit, unless a row of ``dv/coverage/exclusions.tsv`` excludes the
+lines or the bin with its reason. ``make coverage`` builds each testbench top
+that the tests of ``dv/coverage/runs.list`` need with line and user
+coverage, runs those tests with their seeds and plusargs, merges the data
+and prints lines and branches per RTL file and in total, then every cover
+property and covergroup bin, hit, excluded or missed. It fails when a build
+or a run fails, when a file with an ``always`` block has no coverage point,
+when a file is under 90% of its lines or of its branches, when a bin is
+missed and not excluded, or when an exclusion matches nothing. Known tests
+are not run.
+
+A ``+RANDOM_STATE`` line is built a second time with ``--x-initial unique``
+and run with ``+verilator+rand+reset+2`` and its seed. Every variable
+without an initializer then starts from a value drawn from the seed, in the
+testbench as well as in the design, where the simulator draws the design's
+state alone. Such a line is listed only when its testbench sets its own
+state before use.
 
 A line counts as hit when every block that contains it was entered, so a
 line shared by a taken and an untaken block counts as missed. Each arm of
 an ``if``, ``case`` or ``?:`` is one branch. Points of the same source are
-merged across instances and testbenches. The exclusions are the rows of
-``dv/coverage/exclusions.tsv``, each with its reason. The annotated sources
-are written to ``build/coverage/annotate``.
+merged across instances and testbenches. An exclusion row names a file
+pattern, a match and the reason. The match is ``ifndef SYNTHESIS``,
+``function NAME``, ``line REGEX``, ``not instantiated`` or ``bin PATTERN``,
+where the pattern is matched against a bin's ``group.point.bin`` name or a
+cover property's ``module.label``. The annotated sources are written to
+``build/coverage/annotate``.
 
 Verilator keeps the first of two non-blocking writes to one variable in one
 time step when they come from different statements of a suspended process,
 where the simulator keeps the last. A driver that clears a strobe and sets
 it again in the next call therefore writes it from one statement.
 
-The last ``make coverage`` run gave 2,854 of 3,044 lines (93.8%) and 1,655
-of 1,798 branches (92.0%) over its 50 runs, all passing, and took 6 minutes
-with eight jobs. The files furthest below 90% are the servo loop and its
-multiplier, the BMCA comparison and decision, and the time base, because
-the servo and BMCA tests with long runs are not in the set.
-
-The cover points below are not written yet. ``make coverage`` lists every
-cover property and covergroup bin it finds in the build, hit or missed.
+The ``make coverage`` run before the per-file rule gave 2,854 of 3,044 lines
+(93.8%) and 1,655 of 1,798 branches (92.0%) over its 50 runs, and took 6
+minutes with eight jobs. The files furthest below 90% were the servo loop
+and its multiplier, the BMCA comparison and decision, and the time base,
+because the servo and BMCA tests with long runs were not in the set. The
+servo unit tests (``tb_servo``) are now in the set. The per-file figures of
+the set with the cover points have not been measured yet.
 
 Mutants
 -------
@@ -1412,72 +1423,132 @@ the model updates.
 Cover points
 ============
 
-Each cover point will be a covergroup or a cross of them. None is written
-yet, so none is measured. The covering tests are those above whose checks name the same
-feature.
+The cover points are covergroups with explicit bins and plain crosses, and
+cover properties, in checkers that ``dv/cover/node.f`` binds into every
+``bnt_node`` of ``tb_node``, ``tb_ring``, ``tb_quad`` and ``tb_clock_lan``.
+They sample top-level ports, the counter and interrupt event strobes of
+``bnt_node`` (``stat_ev``, ``irq_ev``) and unit outputs. Only the dataset
+comparison is sampled inside a unit, in each ``bnt_bmca_cmp``, because no
+output shows which rule decided. A covergroup is sampled from a clocked
+block, and the comparison, which has no clock, whenever its decision changes.
+The same files compile in the simulator for ``make test``, and they check
+nothing, so they cannot change a test result.
+
+Verilator does not honour ``binsof`` and its ``get_coverage()`` returns 0,
+so no cross leaves out a bin, and ``make coverage`` reads the bins from the
+coverage data. A bin that the design cannot reach shows as missed until a
+row of ``dv/coverage/exclusions.tsv`` gives its reason. Instances of one
+checker are merged, so a bin is hit when any node of any run hits it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 72
+   :widths: 24 18 58
 
    * - Cover point
+     - Checker, group
      - Bins
    * - class x ingress x mode
-     - every frame class, ingress A, B and C, the four modes
-   * - class x egress
-     - every class leaving A, B and C
-   * - length
-     - 60, 61 to 63 (padded on removal), 64, 65 to 1,500, 1,501 to 2,037,
-       2,038 (interlink maximum), 2,044 (ring maximum), runt, oversize
-   * - tags
-     - no tag, VLAN, HSR, VLAN and HSR, RCT, VLAN and RCT
+     - node, ``cg_frame_in``
+     - the six classes other than runt, ingress A, B and C, the four modes,
+       sampled at the header record
    * - speed
-     - 1000, 100, 10 Mb/s per ring port, and both mismatched pairs
+     - node, ``cg_ring_speed``, ``cg_speed_pair``
+     - 1000, 100 and 10 Mb/s per ring port at the header record, and the
+       four pairs of 1000 and 100 Mb/s on A and B for ring-to-ring copies
+   * - length, tags, two errors
+     - node, ``cg_frame_end``
+     - 60, 61 to 63, 64, 65 to 1,500, 1,501 to 2,037, 2,038 and 2,044 bytes
+       without FCS, runt, oversize, the six tag sets, one and two or more
+       status errors in one frame
    * - receive error kind
-     - each of RX_TRUNC, RX_OVERSIZE, RX_RUNT, RX_ALIGN_ERR, RX_ERR,
-       RX_FCS_ERR, RX_LSDU_ERR, RX_WRONG_LAN, RX_OWN_DROP, RX_ADM_DROP,
-       RX_TS_MISMATCH, and two errors in one frame
-   * - truncation cause
-     - receive reset, core reset, disable, link loss, ABORT, SOF in an open
-       frame, bad ``tkeep``
-   * - reset per domain in mid-traffic
-     - core, A rx, B rx, A tx, B tx, each in mid-frame, between frames and
-       with an access in the first cycle after
-   * - copy kind
-     - cut-through, store-and-forward on busy egress, store-and-forward on
-       speed mismatch, interlink, local
-   * - cut-through end
-     - good, bad FCS, stall timeout, underrun, LSDU mismatch, transmit
-       reset
-   * - hold rule
-     - waiting copy sent after a bad end, waiting copy dropped after a good
-       end, store-and-forward copy and injection waiting
-   * - tail drop
-     - queue frame limit, port cell limit, transmit reset
-   * - admission drop
-     - per ingress port
+     - node, ``cg_rx_error``
+     - each of the eleven receive error counters of the plan, per port
+   * - class x egress, copy kind
+     - node, ``cg_copy``
+     - every class reserved for A, B and C, and cut-through, store and
+       forward on a busy egress, store and forward on a speed mismatch,
+       interlink and local copies
+   * - egress ends and drops
+     - node, ``cg_egress_event``, ``cg_adm_drop``
+     - good and bad cut-through end, underrun, tail drop and bad copy per
+       egress, admission drop per ingress including the generator
    * - duplicate outcome
-     - hit, miss, aged, evicted, bypass, test-and-clear, per bit
-   * - sequence wrap
-     - own counter wrap, wrap against an aged entry
+     - node, ``cg_dup``, ``cg_lre``
+     - test-and-set and test-and-clear, each hit and miss, and unique,
+       duplicate and multi per port
    * - mode transition
-     - every ordered pair of modes, write during BUSY, write without change,
-       frame dropped with MODE_DROP
-   * - register races
-     - counter read in its event cycle, clear with an event, W1C with an
-       event, AW with W, AW before W, W before AW, read and write in one
-       cycle
+     - node, ``cg_mode_write``, ``c_mode_drop``
+     - every ordered pair of modes (the diagonal is a write without change),
+       a write during BUSY, a frame dropped with MODE_DROP
+   * - reset in mid-traffic
+     - node, cover properties
+     - receive reset of A and B in a frame and between frames, transmit
+       reset of A and B in a frame, core reset in traffic, an access in the
+       first cycle after the core reset
    * - interlink flow
-     - ``tready`` low in mid-frame, ``tvalid`` gap in mid-frame, reboot
-       hold, C_EN low
+     - node, cover properties
+     - ``tready`` low and ``tvalid`` gap in a frame on ``s_axis``,
+       ``tready`` low in a frame on ``m_axis``, a frame offered during the
+       reboot hold and with C_EN low
+   * - register order
+     - node, cover properties
+     - AW with W, AW before W, W before AW, read and write in one cycle
+   * - interrupts
+     - node, ``cg_irq``
+     - each of the 24 sources in the cycle ``o_irq`` rises, or the cycle
+       before
+   * - PTP messages in
+     - PTP, ``cg_ptp_in``, ``cg_ptp_step_in``
+     - the eight message types x ingress A, B, C and the generator, and
+       Sync and Pdelay_Resp x ingress x one-step and two-step
+   * - PTP messages out
+     - PTP, ``cg_ptp_out``, ``cg_sync_step``, ``cg_report``
+     - Sync, Delay_Req, Follow_Up, Delay_Resp and Announce x ingress x
+       egress, forwarded Sync x egress x step mode in x step mode out, and
+       egress reports per port and step mode
+   * - transparent clock
+     - PTP, cover properties
+     - Sync held, Follow_Up matched, unmatched and timed out, held slots
+       full, context table full, report cancelled
+   * - peer delay
+     - PTP, ``cg_pdelay``
+     - request sent, response sent, sample taken, request lost and
+       response dropped, per ring port and speed, and the first valid link
+       delay of A and B
+   * - BMCA
+     - PTP, ``cg_bmca_state``, cover properties
+     - each of the six port states on A, B and C, grandmaster change,
+       foreign grandmaster taken and left, Announce timeout, own Announce
+       and Sync sent
+   * - dataset comparison
+     - comparison, ``cg_bmca_compare``
+     - invalid record, grandmaster, steps removed beyond one, steps removed
+       within one by quality and by topology, sender and receiving port,
+       each won by A and by B, and equal records
+   * - servo
+     - PTP, cover properties
+     - sample, step, slew, lock, unlock, holdover entered and left
    * - time base
-     - step, slew up, slew down, slew replaced, step with snapshot, epoch
-       wrap
-   * - requirement corners
-     - Follow_Up lost on its own path, frame truncated by a link cut
-       mid-forward, sequence wrap against an aged entry, one grandmaster
-       per LAN with failover, 100 Mb/s ingress into a 1 Gb/s idle egress
-   * - review cases
-     - fragment from a dying RedBox, reset in mid-frame on the interlink,
-       injection returning with a full proxy table, reboot hold,
-       Follow_Up per port, grandmaster behind the interlink
+     - PTP, cover properties
+     - step, slew up, slew down, a slew replaced, a step during a slew,
+       epoch wrap, second rollover
+   * - supervision
+     - supervision, ``cg_sup_round``
+     - rounds per mode on A and B, on A only and on B only, frames sent and
+       taken in
+   * - node table
+     - supervision, ``cg_node_learn``, cover properties
+     - learn per port from data and supervision frames, each node type,
+       node added, aged out, path lost on A and B, set full, table emptied,
+       node tick, reads by index and by MAC
+   * - proxy table
+     - supervision, ``c_proxy_full``
+     - the proxy table full, after which entries are replaced round-robin
+
+These points of the plan have no cover point yet, because nothing at the
+top level tells them apart and we did not add unit probes for them:
+truncation cause, stall timeout and LSDU mismatch as cut-through ends, the
+hold rules, the duplicate table's aged and evicted entries and the own
+sequence wrap, register races of a counter read or clear in its event cycle,
+and the requirement corners and review cases, which the tests named in the
+design review table check directly.
