@@ -394,8 +394,10 @@ The ``make coverage`` run before the per-file rule gave 2,854 of 3,044 lines
 minutes with eight jobs. The files furthest below 90% were the servo loop
 and its multiplier, the BMCA comparison and decision, and the time base,
 because the servo and BMCA tests with long runs were not in the set. The
-servo unit tests (``tb_servo``) are now in the set. The per-file figures of
-the set with the cover points have not been measured yet.
+servo unit tests (``tb_servo``) are now in the set, and ``servo_unit_l0``
+and ``servo_unit_l7`` take about two seconds each in Verilator. The
+per-file figures of the set with the cover points have not been measured
+yet.
 
 Mutants
 -------
