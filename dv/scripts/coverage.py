@@ -83,6 +83,64 @@ def simulate(test, out):
     return name, ok, status, time.time() - start
 
 
+# SCHEDULE
+def build_jobs(target, jobs):
+    """Jobs a build takes. A build of the whole node takes them all, because its runs wait on
+    it and Verilator groups its output into as many files as it is given jobs."""
+    return jobs if TOPS[target.removesuffix(RANDOM_SUFFIX)] is NODE else 1
+
+
+def build_and_run(tests, out, jobs):
+    """Builds the tops and runs the tests, keeping to jobs processes at a time.
+
+    The node builds start first. A test starts once its top is built, in the order of the
+    runs list, and items start strictly in that order whenever enough jobs are free."""
+    targets = sorted({test[1] for test in tests},
+                     key=lambda target: (TOPS[target.removesuffix(RANDOM_SUFFIX)] is not NODE,
+                                         not target.startswith("tb_node")))
+    waiting = [("build", target) for target in targets] + [("run", test) for test in tests]
+    built = {}
+    failed = []
+    free = jobs
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        while waiting or running:
+            for item in list(waiting):
+                kind, what = item
+                if kind == "run" and what[1] not in built:
+                    continue
+                cost = build_jobs(what, jobs) if kind == "build" else 1
+                if cost > free:
+                    break
+                waiting.remove(item)
+                if kind == "run" and not built[what[1]]:
+                    failed.append(f"run {what[0]} (not built)")
+                    continue
+                free -= cost
+                if kind == "build":
+                    future = pool.submit(build, what, out, cost)
+                else:
+                    future = pool.submit(simulate, what, out)
+                running[future] = (kind, cost)
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, cost = running.pop(future)
+                free += cost
+                if kind == "build":
+                    target, status, seconds = future.result()
+                    built[target] = status == 0
+                    print(f"build {target}: {'ok' if status == 0 else 'FAILED'} {seconds:.0f} s",
+                          flush=True)
+                    if status != 0:
+                        failed.append(f"build {target}")
+                else:
+                    name, ok, status, seconds = future.result()
+                    print(f"{'PASS' if ok else 'FAIL'} {name} {seconds:.0f} s", flush=True)
+                    if not ok:
+                        failed.append(f"run {name} (exit {status})")
+    return failed
+
+
 # TEST SELECTION
 def read_tests(test_list, chosen_list):
     listed = {}
@@ -347,19 +405,7 @@ def main():
     start = time.time()
 
     if not args.report_only:
-        tops = sorted({test[1] for test in tests}, key=lambda top: not top.startswith("tb_node"))
-        with concurrent.futures.ThreadPoolExecutor(len(tops)) as pool:
-            for top, status, seconds in pool.map(lambda t: build(t, out, args.jobs), tops):
-                print(f"build {top}: {'ok' if status == 0 else 'FAILED'} {seconds:.0f} s")
-                if status != 0:
-                    failed.append(f"build {top}")
-        runnable = [test for test in tests if f"build {test[1]}" not in failed]
-        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            for name, ok, status, seconds in pool.map(lambda t: simulate(t, out), runnable):
-                print(f"{'PASS' if ok else 'FAIL'} {name} {seconds:.0f} s")
-                if not ok:
-                    failed.append(f"run {name} (exit {status})")
-        failed += [f"run {test[0]} (not built)" for test in tests if test not in runnable]
+        failed += build_and_run(tests, out, args.jobs)
 
     data = [out / "run" / test[0] / "coverage.dat" for test in tests]
     missing = [str(path) for path in data if not path.exists()]

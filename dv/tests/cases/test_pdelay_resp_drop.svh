@@ -1,0 +1,94 @@
+// Pdelay_Req bursts that find the response queue full, on a ring port kept busy by forwarded frames
+class test_pdelay_resp_drop extends test_ptp_base;
+  localparam int BURST = 8;
+  localparam int ROUNDS = 3;
+
+  task run();
+    tb_ptp_peer peers[2];
+    tb_ptp_load ring_load;
+    tb_ptp_load interlink_load;
+    int sent[2] = '{0, 0};
+    int missing[2] = '{0, 0};
+    bit [31:0] dropped;
+    string text;
+    int port;
+
+    // A answers in two-step form, B in one-step form
+    setup(SPEED_1000, 3'b001, 2'b00);
+    foreach (peers[p]) peers[p] = new(env, residence, p);
+
+    // Forwarded frames from each ring port and the interlink keep both egresses busy. The ring
+    // load of one port is started alone, so the requests on the other port arrive back to back.
+    ring_load = new(env);
+    ring_load.percent = 95;
+    ring_load.forward_percent = 100;
+    interlink_load = new(env);
+    interlink_load.c_percent = 40;
+    fork
+      interlink_load.interlink(8000);
+    join_none
+    for (int round = 0; round < ROUNDS; round++) begin
+      foreach (peers[p]) begin
+        ring_load.stop = 0;
+        fork
+          ring_load.ring(1 - p);
+        join_none
+        env.delay_ns(30_000);
+        for (int i = 0; i < BURST; i++) peers[p].request();
+        sent[p] += BURST;
+        env.delay_ns(30_000);
+        ring_load.stop = 1;
+        env.delay_ns(20_000);
+      end
+    end
+    interlink_load.stop = 1;
+    env.drain(200);
+
+    // Every request must be answered or counted as dropped
+    bnt_ptp_now($time);
+    while (bnt_ptp_missing() != 0) begin
+      text = bnt_ptp_message();
+      port = -1;
+      if (text.substr(0, 11) == "Pdelay_Resp ") begin
+        for (int i = 12; i + 6 < text.len(); i++)
+          if (text.substr(i, i + 6) == "due on ") begin
+            port = text.substr(i + 7, i + 7) == "A" ? PORT_A : PORT_B;
+            break;
+          end
+      end
+      if (port < 0) residence.fail(text);
+      else missing[port]++;
+    end
+    foreach (peers[p]) begin
+      env.reg_read(REG_PTP_CNT + 4 * pdelay_counter(p, 4), dropped);
+      $display("PDELAY_DROP %s sent %0d unanswered %0d counted %0d", port_name(p), sent[p],
+               missing[p], dropped);
+      if (dropped != missing[p])
+        residence.fail($sformatf("%s_PDELAY_DROP reads %0d, %0d requests were not answered",
+                                 p == PORT_A ? "A" : "B", dropped, missing[p]));
+      if (missing[p] == 0)
+        residence.fail($sformatf("no request of the bursts on %s found the queue full",
+                                 port_name(p)));
+    end
+
+    void'(residence.summary(env.name, speed_mbps, 0));
+    check_ptp_counters();
+    env.check_counters(0);
+  endtask
+
+  // The drop counters are compared above, against the requests the model saw unanswered
+  task check_ptp_counters();
+    bit [31:0] value;
+    longint expected;
+    longint slack;
+    bnt_ptp_now($time);
+    for (int k = 0; k <= PTP_CNT_PDELAY_LAST; k++) begin
+      if (k == pdelay_counter(PORT_A, 4) || k == pdelay_counter(PORT_B, 4)) continue;
+      env.reg_read(REG_PTP_CNT + 4 * k, value);
+      expected = bnt_ptp_counter(k);
+      slack = bnt_ptp_counter_slack(k);
+      if (expected >= 0 && (longint'(value) < expected || longint'(value) > expected + slack))
+        residence.fail($sformatf("PTP counter %0d reads %0d, model %0d", k, value, expected));
+    end
+  endtask
+endclass
