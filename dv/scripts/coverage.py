@@ -93,12 +93,15 @@ def build_jobs(target, jobs):
 def build_and_run(tests, out, jobs):
     """Builds the tops and runs the tests, keeping to jobs processes at a time.
 
-    The node builds start first. A test starts once its top is built, in the order of the
-    runs list, and items start strictly in that order whenever enough jobs are free."""
-    targets = sorted({test[1] for test in tests},
-                     key=lambda target: (TOPS[target.removesuffix(RANDOM_SUFFIX)] is not NODE,
-                                         not target.startswith("tb_node")))
-    waiting = [("build", target) for target in targets] + [("run", test) for test in tests]
+    The node builds start first, and every other build just ahead of the first test that needs
+    it. Items start strictly in this order whenever enough jobs are free, except that a test
+    whose top is not built yet lets the items behind it go first."""
+    waiting = [("build", target) for target in dict.fromkeys(test[1] for test in tests)
+               if TOPS[target.removesuffix(RANDOM_SUFFIX)] is NODE]
+    for test in tests:
+        if ("build", test[1]) not in waiting:
+            waiting.append(("build", test[1]))
+        waiting.append(("run", test))
     built = {}
     failed = []
     free = jobs
