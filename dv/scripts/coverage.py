@@ -251,6 +251,23 @@ def read_exclusions(path):
     return rows
 
 
+def read_open(path):
+    """Known gaps: cover points and file figures that a run could reach but none does yet."""
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 3 or not fields[2].strip():
+            sys.exit(f"coverage: {path}:{number} needs a file, a match and a reason")
+        pattern, match, reason = fields
+        if match not in ("lines", "branches") and not match.startswith("bin "):
+            sys.exit(f"coverage: {path}:{number} has an unknown match {match!r}")
+        rows.append({"row": number, "file": pattern, "match": match, "reason": reason,
+                     "hits": 0})
+    return rows
+
+
 def excluded_lines(rows, file_name, cache):
     """Line numbers of file_name excluded by each row."""
     if file_name not in cache:
@@ -298,7 +315,17 @@ def excluded_bin(rows, file_name, name):
     return None
 
 
-def report(points, rows, minimum, out):
+def open_row(gaps, file_name, match):
+    for row in gaps:
+        if fnmatch.fnmatch(file_name, row["file"]) and (
+                row["match"] == match or (row["match"].startswith("bin ") and fnmatch.fnmatch(
+                    match, row["match"][len("bin "):]))):
+            row["hits"] += 1
+            return row
+    return None
+
+
+def report(points, rows, gaps, minimum, out):
     files = {}
     bins = []
     cache = {}
@@ -326,6 +353,7 @@ def report(points, rows, minimum, out):
             entry["branches"][1] += 1
 
     problems = []
+    known = []
     listed = sorted(str(p) for p in pathlib.Path("rtl").rglob("*.sv"))
     text = [f"{'file':44} {'lines':>15} {'branches':>15}"]
     total = [0, 0, 0, 0]
@@ -354,7 +382,10 @@ def report(points, rows, minimum, out):
                     f" {branch_hit:5}/{branch_all:<5} {branch_pct:5.1f}%"
                     + ("  BELOW " + " ".join(low) if low else ""))
         for what in low:
-            problems.append(f"{file_name} {what} under {minimum:.0f}%")
+            if open_row(gaps, file_name, what):
+                known.append(f"{file_name} {what} under {minimum:.0f}%")
+            else:
+                problems.append(f"{file_name} {what} under {minimum:.0f}%")
     line_pct = percent(total[0], total[1])
     branch_pct = percent(total[2], total[3])
     text.append(f"{'total':44} {total[0]:5}/{total[1]:<5} {line_pct:5.1f}%"
@@ -366,10 +397,13 @@ def report(points, rows, minimum, out):
     hit = 0
     for file_name, name, form, count in sorted(bins):
         row = None if count else excluded_bin(rows, file_name, name)
-        state = "hit " if count else ("excl" if row else "MISS")
+        gap = None if count or row else open_row(gaps, file_name, name)
+        state = "hit " if count else ("excl" if row else ("open" if gap else "MISS"))
         text.append(f"  {state} {count:8} {form:8} {name}  ({file_name})")
         hit += count > 0
-        if not count and not row:
+        if gap:
+            known.append(f"cover point {name} is not hit")
+        elif not count and not row:
             problems.append(f"cover point {name} is not hit")
     text.append(f"  {hit} of {len(bins)} hit")
     if not bins:
@@ -381,6 +415,13 @@ def report(points, rows, minimum, out):
         text.append(f"exclusion row {row['row']}: {row['hits']} points ({row['file']}, {row['match']})")
         if row["hits"] == 0:
             problems.append(f"exclusion row {row['row']} matches no coverage point")
+    for row in gaps:
+        text.append(f"open row {row['row']}: {row['hits']} points ({row['file']}, {row['match']})")
+        if row["hits"] == 0:
+            problems.append(f"open row {row['row']} matches no missed point")
+    text.append("")
+    text.append(f"known gaps, listed in the open file with their reasons: {len(known)}")
+    text += [f"  {item}" for item in known]
     (out / "report.txt").write_text("\n".join(text + [""] + [f"coverage: {item}"
                                                             for item in problems]) + "\n")
     print("\n".join(text))
@@ -396,6 +437,7 @@ def main():
     parser.add_argument("--tests", default="dv/tests/tests.list")
     parser.add_argument("--chosen", default="dv/coverage/runs.list")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.tsv")
+    parser.add_argument("--open", default="dv/coverage/open.tsv")
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--report-only", action="store_true")
     args = parser.parse_args()
@@ -404,6 +446,7 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     tests = read_tests(pathlib.Path(args.tests), pathlib.Path(args.chosen))
     rows = read_exclusions(pathlib.Path(args.exclusions))
+    gaps = read_open(pathlib.Path(args.open))
     failed = []
     start = time.time()
 
@@ -426,7 +469,7 @@ def main():
     subprocess.run(["verilator_coverage", "--annotate", str(out / "annotate"),
                     "--annotate-min", "1", str(merged)], stdout=subprocess.DEVNULL)
 
-    met = report(read_points(merged), rows, args.minimum, out)
+    met = report(read_points(merged), rows, gaps, args.minimum, out)
     print(f"coverage: {len(data)} runs merged, {time.time() - start:.0f} s")
     for item in failed:
         print(f"coverage: FAILED {item}")
