@@ -73,6 +73,7 @@ package tb_tests_pkg;
   `include "test_pdelay_tx_reset.svh"
   `include "test_tc_runt_reuse.svh"
   `include "test_reset_cover.svh"
+  `include "test_pdelay_resp_drop.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -350,6 +351,10 @@ package tb_tests_pkg;
       end
       "reset_cover": begin
         test_reset_cover test = new();
+        return test;
+      end
+      "pdelay_resp_drop": begin
+        test_pdelay_resp_drop test = new();
         return test;
       end
       "irq_pins": begin

@@ -6,27 +6,23 @@ class test_pdelay_resp_drop extends test_ptp_base;
   task run();
     tb_ptp_peer peers[2];
     tb_ptp_load ring_load;
-    tb_ptp_load interlink_load;
     int sent[2] = '{0, 0};
     int missing[2] = '{0, 0};
     bit [31:0] dropped;
     string text;
     int port;
+    longint limit_ps;
 
-    // A answers in two-step form, B in one-step form
-    setup(SPEED_1000, 3'b001, 2'b00);
+    // Both ports answer in two-step form, so that two responses wait for their egress reports
+    setup(SPEED_1000, 3'b011, 2'b00);
     foreach (peers[p]) peers[p] = new(env, residence, p);
 
-    // Forwarded frames from each ring port and the interlink keep both egresses busy. The ring
-    // load of one port is started alone, so the requests on the other port arrive back to back.
+    // Frames forwarded from the other ring port keep the egress busy, below its line rate so that
+    // nothing is tail-dropped. The ring load of one port runs alone, so the requests on the other
+    // port arrive back to back.
     ring_load = new(env);
-    ring_load.percent = 95;
+    ring_load.percent = 90;
     ring_load.forward_percent = 100;
-    interlink_load = new(env);
-    interlink_load.c_percent = 40;
-    fork
-      interlink_load.interlink(8000);
-    join_none
     for (int round = 0; round < ROUNDS; round++) begin
       foreach (peers[p]) begin
         ring_load.stop = 0;
@@ -41,10 +37,13 @@ class test_pdelay_resp_drop extends test_ptp_base;
         env.delay_ns(20_000);
       end
     end
-    interlink_load.stop = 1;
     env.drain(200);
 
-    // Every request must be answered or counted as dropped
+    // Every request must be answered or counted as dropped. The dropped ones stay pending in
+    // the model, so the wait ends at its limit.
+    limit_ps = $time + 100_000_000;
+    while ($time < limit_ps && bnt_ptp_pending(PORT_A) + bnt_ptp_pending(PORT_B) != 0)
+      #(100_000);
     bnt_ptp_now($time);
     while (bnt_ptp_missing() != 0) begin
       text = bnt_ptp_message();
