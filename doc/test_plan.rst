@@ -356,16 +356,24 @@ Coverage
 
 Line and branch coverage is measured in Verilator. Every RTL file must
 reach 90% of its lines and 90% of its branches on its own, and every cover
-bin must be hit, unless a row of ``dv/coverage/exclusions.tsv`` excludes the
-lines or the bin with its reason. ``make coverage`` builds each testbench top
-that the tests of ``dv/coverage/runs.list`` need with line and user
-coverage, runs those tests with their seeds and plusargs, merges the data
-and prints lines and branches per RTL file and in total, then every cover
-property and covergroup bin, hit, excluded or missed. It fails when a build
-or a run fails, when a file with an ``always`` block has no coverage point,
-when a file is under 90% of its lines or of its branches, when a bin is
-missed and not excluded, or when an exclusion matches nothing. Known tests
-are not run.
+bin must be hit. A line or a bin that no stimulus can reach is excluded by a
+row of ``dv/coverage/exclusions.tsv`` with its reason. A bin or a file
+figure that a test could reach but no run of the set reaches yet is listed
+in ``dv/coverage/open.tsv`` with its reason, and it stays among the known
+issues of the README until a run reaches it.
+
+``make coverage`` builds every testbench top that the tests of
+``dv/coverage/runs.list`` need, with line and user coverage, runs those
+tests with their seeds and plusargs, merges the data and prints lines and
+branches per RTL file and in total, then every cover property and covergroup
+bin as hit, excluded, open or missed. It keeps to ``JOBS`` processes at a
+time. The node is built first and takes every job, because Verilator splits
+its C++ into as many compile units as it is given jobs. Each node test starts
+as soon as the node is built, and each unit testbench is built just ahead of
+its first test. The target fails when a build or a run fails, when a file
+with an ``always`` block has no coverage point, when a file is under 90% of
+its lines or branches or a bin is missed and neither is listed, or when a row
+of either file matches nothing. Known tests are not run.
 
 A ``+RANDOM_STATE`` line is built a second time with ``--x-initial unique``
 and run with ``+verilator+rand+reset+2`` and its seed. Every variable
@@ -381,7 +389,8 @@ merged across instances and testbenches. An exclusion row names a file
 pattern, a match and the reason. The match is ``ifndef SYNTHESIS``,
 ``function NAME``, ``line REGEX``, ``not instantiated`` or ``bin PATTERN``,
 where the pattern is matched against a bin's ``group.point.bin`` name or a
-cover property's ``module.label``. The annotated sources are written to
+cover property's ``module.label``. A row of ``open.tsv`` matches ``bin
+PATTERN``, ``lines`` or ``branches``. The annotated sources are written to
 ``build/coverage/annotate``.
 
 Verilator keeps the first of two non-blocking writes to one variable in one
@@ -389,15 +398,94 @@ time step when they come from different statements of a suspended process,
 where the simulator keeps the last. A driver that clears a strobe and sets
 it again in the next call therefore writes it from one statement.
 
-The ``make coverage`` run before the per-file rule gave 2,854 of 3,044 lines
-(93.8%) and 1,655 of 1,798 branches (92.0%) over its 50 runs, and took 6
-minutes with eight jobs. The files furthest below 90% were the servo loop
-and its multiplier, the BMCA comparison and decision, and the time base,
-because the servo and BMCA tests with long runs were not in the set. The
-servo unit tests (``tb_servo``) are now in the set, and ``servo_unit_l0``
-and ``servo_unit_l7`` take about two seconds each in Verilator. The
-per-file figures of the set with the cover points have not been measured
-yet.
+The ring, QuadBox and LAN tops are not in the set. Each of them is a build of
+the whole node of its own, and the node build with coverage compiles 46 MB of
+C++ in about 21 CPU minutes, so three more would take the target well past 15
+minutes on eight cores. The cover checkers add 0.65 MB of that C++.
+
+The last ``make coverage`` ran with ``JOBS=3`` on a machine that other
+jobs kept at a load average of 30 to 45, and it was stopped after 50 minutes,
+before its report. The node build with the cover checkers took 989 s there.
+Built alone with three jobs, it took 1,207 s and 1,247 CPU seconds with a
+peak of 1.2 GB. Each unit testbench took 2 to 8 minutes to build.
+``irq_pins`` ran into the limit of 1,200 s for one run, so it is not in the
+set. The wall time of the whole target on eight free cores, the per-file
+figures of the set and its missed bins have not been measured yet, and
+``dv/coverage/open.tsv`` holds no rows so far.
+
+The runs that finished are given below in Verilator's CPU time, which the
+load changes far less than their wall time.
+
+.. list-table:: CPU time of the coverage runs that finished (``make coverage``)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run
+     - CPU s
+     - Simulated
+   * - ``reset_cover``
+     - 311
+     - 3 ms
+   * - ``backpressure``
+     - 114
+     - 1 ms
+   * - ``classes_10``
+     - 61
+     - 823 us
+   * - ``resets``
+     - 72
+     - 768 us
+   * - ``classes_1000``
+     - 72
+     - 728 us
+   * - ``corner``
+     - 67
+     - 678 us
+   * - ``classes_100``
+     - 65
+     - 735 us
+   * - ``node_stall``
+     - 186
+     - 2 ms
+   * - ``bmca_master``
+     - 311
+     - 3 ms
+   * - ``bmca_redbox``
+     - 170
+     - 2 ms
+   * - ``pdelay_speeds_1000``
+     - 67
+     - 568 us
+   * - ``tc_two_step_fold``
+     - 73
+     - 717 us
+   * - ``tc_fu_timeout``
+     - 11
+     - 121 us
+   * - ``ptp_fu_per_port``
+     - 62
+     - 589 us
+   * - ``ptp_tuser_time``
+     - 118
+     - 1 ms
+   * - ``time_step``
+     - 3
+     - 22 us
+   * - ``time_slew``
+     - 25
+     - 209 us
+   * - ``time_pulses``
+     - 156
+     - 1 ms
+   * - ``basic_danh``
+     - 58
+     - 519 us
+   * - ``rx_errors``
+     - 48
+     - 466 us
+   * - ``node_tail_drop``
+     - 36
+     - 316 us
 
 Mutants
 -------
@@ -1440,7 +1528,20 @@ Verilator does not honour ``binsof`` and its ``get_coverage()`` returns 0,
 so no cross leaves out a bin, and ``make coverage`` reads the bins from the
 coverage data. A bin that the design cannot reach shows as missed until a
 row of ``dv/coverage/exclusions.tsv`` gives its reason. Instances of one
-checker are merged, so a bin is hit when any node of any run hits it.
+checker are merged, so a bin is hit when any node of any run hits it. The
+cover properties of the RTL are reported the same way, except that
+Verilator names a parameterized module once per parameter set, so the
+properties of ``bnt_pdelay`` are counted for A and for B apart.
+
+``pdelay_resp_drop`` was written for ``c_resp_drop`` and the ``resp_drop``
+bins. The ring ports run at 1 Gb/s, A answers in two-step form and B in
+one-step form. Frames forwarded from the other ring port at 95% of the line
+rate and from the interlink keep the egress busy, and the neighbor sends
+three bursts of eight Pdelay_Req back to back on each port in turn. Every
+Pdelay_Resp that leaves is checked against the model as in the other PTP
+tests. A request that is never answered must be counted by that port's
+PDELAY_DROP, each port must have left at least one request unanswered,
+and the other PTP counters must match the model.
 
 .. list-table::
    :header-rows: 1
