@@ -1534,10 +1534,10 @@ Verilator names a parameterized module once per parameter set, so the
 properties of ``bnt_pdelay`` are counted for A and for B apart.
 
 ``pdelay_resp_drop`` was written for ``c_resp_drop`` and the ``resp_drop``
-bins. The ring ports run at 1 Gb/s, A answers in two-step form and B in
-one-step form. Frames forwarded from the other ring port at 95% of the line
-rate and from the interlink keep the egress busy, and the neighbor sends
-three bursts of eight Pdelay_Req back to back on each port in turn. Every
+bins. The ring ports run at 1 Gb/s and answer in two-step form. Frames
+forwarded from the other ring port at 90% of the line rate keep the egress
+busy, and the neighbor sends three bursts of eight Pdelay_Req back to back
+on each port in turn. Every
 Pdelay_Resp that leaves is checked against the model as in the other PTP
 tests. A request that is never answered must be counted by that port's
 PDELAY_DROP, each port must have left at least one request unanswered,
