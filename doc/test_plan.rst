@@ -409,9 +409,52 @@ before its report. The node build with the cover checkers took 989 s there.
 Built alone with three jobs, it took 1,207 s and 1,247 CPU seconds with a
 peak of 1.2 GB. Each unit testbench took 2 to 8 minutes to build.
 ``irq_pins`` ran into the limit of 1,200 s for one run, so it is not in the
-set. The wall time of the whole target on eight free cores, the per-file
-figures of the set and its missed bins have not been measured yet, and
-``dv/coverage/open.tsv`` holds no rows so far.
+set. The first version of ``pdelay_resp_drop`` failed in that run. The
+version in the list passes ``make test-pdelay_resp_drop`` in the simulator,
+but its coverage run has not been made, so ``c_resp_drop`` is not measured
+yet. The wall time of the whole target on eight free cores has not been
+measured, and ``dv/coverage/open.tsv`` holds no rows so far.
+
+The 56 runs that finished, which are the set without ``pdelay_resp_drop``
+and the failing ``dup_unit_s7``, were merged with ``coverage.py
+--report-only``. They give 3,225 of 3,298 lines (97.8%) and 1,889 of 1,976
+branches (95.6%) in total, and 401 of 595 cover points hit, 23 excluded and
+171 missed. These files are under 90%:
+
+.. list-table:: Files under 90% over the 56 runs (``coverage.py --report-only``)
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - File
+     - Lines
+     - Branches
+   * - ``bnt_bmca_cmp.sv``
+     - 6/20
+     - 0/2
+   * - ``bnt_bmca_decide.sv``
+     - 58/69
+     - 14/22
+   * - ``bnt_bmca_port.sv``
+     - 65/65
+     - 27/32
+   * - ``bnt_pdelay_calc.sv``
+     - 56/58
+     - 10/12
+   * - ``bnt_servo_loop.sv``
+     - 145/157
+     - 80/96
+   * - ``bnt_tc.sv``
+     - 32/32
+     - 3/4
+   * - ``bnt_stats.sv``
+     - 22/28
+     - 6/6
+   * - ``bnt_axis_rx.sv``
+     - 69/72
+     - 40/48
+   * - ``bnt_fwd.sv``
+     - 46/47
+     - 39/44
 
 The runs that finished are given below in Verilator's CPU time, which the
 load changes far less than their wall time.
@@ -486,6 +529,111 @@ load changes far less than their wall time.
    * - ``node_tail_drop``
      - 36
      - 316 us
+   * - ``danp``
+     - 39
+     - 357 us
+   * - ``node_proxy_filter``
+     - 26
+     - 242 us
+   * - ``node_seq_wrap``
+     - 18
+     - 176 us
+   * - ``twin_hold``
+     - 16
+     - 148 us
+   * - ``mode_change``
+     - 28
+     - 253 us
+   * - ``runts``
+     - 9
+     - 86 us
+   * - ``node_c_link_local``
+     - 11
+     - 99 us
+   * - ``hsr_modes``
+     - 11
+     - 109 us
+   * - ``filter``
+     - 8
+     - 68 us
+   * - ``interlink_hsr``
+     - 7
+     - 63 us
+   * - ``interlink``
+     - 7
+     - 58 us
+   * - ``regs``
+     - 2
+     - 21 us
+   * - ``nt_full``
+     - 6
+     - 48 us
+   * - ``nt_aging``
+     - 12
+     - 117 us
+   * - ``sup_send_danh``
+     - 16
+     - 156 us
+   * - ``sup_send_danp``
+     - 16
+     - 156 us
+   * - ``sup_send_san``
+     - 18
+     - 161 us
+   * - ``sup_send_prp``
+     - 17
+     - 161 us
+   * - ``bqm_unit``
+     - 147
+     - 1 us
+   * - ``dup_unit``
+     - 1
+     - 185ns
+   * - ``tc_unit``
+     - 0
+     - 11ns
+   * - ``tx_path_unit``
+     - 3
+     - 543 us
+   * - ``tx_path_two_step``
+     - 2
+     - 539 us
+   * - ``tx_path_toggle``
+     - 1
+     - 369 us
+   * - ``tx_path_mii``
+     - 3
+     - 1 ms
+   * - ``sup_unit``
+     - 0
+     - 302ns
+   * - ``sup_unit_s7``
+     - 0
+     - 303ns
+   * - ``node_table_unit``
+     - 0
+     - 246ns
+   * - ``node_table_unit_s7``
+     - 0
+     - 253ns
+   * - ``regs_unit``
+     - 0
+     - 4ns
+   * - ``servo_time_base_l7``
+     - 127
+     - 153 ms
+   * - ``servo_unit_l0``
+     - 2
+     - 2 ms
+   * - ``servo_unit_l4``
+     - 2
+     - 2 ms
+   * - ``servo_unit_l7``
+     - 2
+     - 2 ms
+   * - ``dup_unit_rand``
+     - 1
+     - 185ns
 
 Mutants
 -------
