@@ -836,8 +836,10 @@ Node
      - tb_node
      - interrupt bits 3 to 5, 7 to 13 and 21 raised from the pins, each with
        its write-one-to-clear and ``o_irq`` checks. With ``reg_map`` every
-       bit is raised from the pins. ``irq_underrun`` raises UNDERRUN with a
-       4-word Sync runt cut through to an idle B
+       bit is raised from the pins. ``irq_underrun`` raises UNDERRUN from
+       the pins at 100 Mb/s, with a frame cut through from A to an idle B
+       whose receive clock stops for just under the stall timeout, and
+       checks TX_UNDERRUN and the bad end of the copy on B
    * - ``pdelay_tx_reset``
      - tb_node
      - a Pdelay_Req into two-step B with B's transmit reset swept against

@@ -1793,41 +1793,84 @@ class test_reg_map extends tb_test;
     send_ring(port, frame);
   endtask
 
+  // Copies of one ring frame on B since out_log entry `from`, and how many of them ended bad
+  function automatic void copies_on_b(int from, bit [15:0] key_seq, output int good,
+                                      output int bad);
+    good = 0;
+    bad  = 0;
+    for (int i = from; i < env.phy[1].out_log.size(); i++) begin
+      bytes_t frame = env.phy[1].out_log[i];
+      if (frame.size() < 20 || get16(frame, 12) != 16'h892F || get16(frame, 16) != key_seq)
+        continue;
+      if (env.phy[1].bad_log[i]) bad++;
+      else good++;
+    end
+  endfunction
+
   task automatic raise_underrun();
-    bit [31:0] value;
+    int pauses_ns[5] = '{1987, 1977, 1997, 1967, 2005};
+    bit [31:0] underruns_before;
+    bit [31:0] timeouts_before;
+    bit [31:0] underruns;
+    bit [31:0] timeouts;
+    bit raised = 0;
     write_full(addr_of("MAC_LO"), env.own_mac[31:0]);
     write_full(addr_of("MAC_HI"), {16'h0, env.own_mac[47:32]});
     write_full(addr_of("FILTER_CTRL"), 32'h2);
     set_mode(MODE_DANH);
+
+    // Both ring ports at 100 Mb/s, so that A cuts through to B
+    write_full(addr_of("PORT_CTRL"), 32'h4);
+    idle(64);
+    env.gmii[0].speed = SPEED_100;
+    env.gmii[1].speed = SPEED_100;
+    write_full(addr_of("PORT_CTRL"), 32'h54);
+    idle(64);
+    write_full(addr_of("PORT_CTRL"), 32'h57);
+    idle(1600);
     clear_irq();
 
-    // UNDERRUN: a Sync cut to four words on A is cut through to the idle B. Its context entry
-    // never becomes ready, because the frame ends inside the PTP header, so its copy runs dry in
-    // front of the patch word.
-    begin
-      tb_ptp_msg m = new();
-      bytes_t bytes;
-      bit [31:0] fcs;
-      m.msg = MSG_SYNC;
-      m.seq = 16'h0700;
-      m.src = {64'h0200_00FF_FE00_7001, 16'h1};
-      m.sa = 48'h0200_0000_7001;
-      m.hsr = 1;
-      m.hsr_seq = 16'h0700;
-      bytes = build_ptp(m);
-      while (bytes.size() > 32) void'(bytes.pop_back());
-      fcs = crc32(bytes, bytes.size());
-      for (int i = 0; i < 4; i++) bytes.push_back(fcs[8*i+:8]);
-      env.phy[0].idle(40);
-      repeat (7) env.phy[0].rx_byte(8'h55, 1, 0);
-      env.phy[0].rx_byte(8'hD5, 1, 0);
-      foreach (bytes[i]) env.phy[0].rx_byte(bytes[i], 1, 0);
-      env.phy[0].rx_cycle(8'h00, 0, 0);
-      env.phy[0].idle_bytes = 1;
-      idle(2000);
+    // UNDERRUN: the receive clock of A stops at byte 300 of a 600-byte frame for a little less
+    // than the stall timeout of 1,000 cycles, so the copy cut through to the idle B runs dry on
+    // the wire while the frame itself ends good. Only a narrow band of pauses does this without
+    // a stall timeout after the underrun, so the pause is tried at a few points of that band.
+    foreach (pauses_ns[n]) begin
+      tb_frame frame;
+      bit [15:0] key_seq = 16'(seq++);
+      int b_start = env.phy[1].out_log.size();
+      int good;
+      int bad;
+      string what = $sformatf("a copy cut through from A to B whose writer stalls for %0d ns",
+                              pauses_ns[n]);
+      rd(addr_of("B.TX_UNDERRUN"), underruns_before);
+      rd(addr_of("B.TX_BAD"), timeouts_before);
+      frame = ring_frame(REMOTE_SA, key_seq, OTHER_DA, 600);
+      frame.err = ERR_CLOCK_PAUSE;
+      frame.err_at = 300;
+      frame.stop_ps = longint'(pauses_ns[n]) * 1000;
+      frame.gap = 40;
+      send_ring(0, frame);
+      env.phy[0].wait_idle();
+      env.phy[1].wait_idle();
+      idle(4000);
+      rd(addr_of("B.TX_UNDERRUN"), underruns);
+      rd(addr_of("B.TX_BAD"), timeouts);
+      underruns -= underruns_before;
+      timeouts -= timeouts_before;
+      copies_on_b(b_start, key_seq, good, bad);
+      $display("%t %s: TX_UNDERRUN +%0d, TX_BAD +%0d, %0d good and %0d bad copies on B", $time,
+               what, underruns, timeouts, good, bad);
+      expect_true(good + bad == 1, $sformatf("%s: %0d copies on B, expected one", what,
+                                             good + bad));
+      expect_true(bad == (underruns != 0 || timeouts != 0), $sformatf(
+                  "%s: copy on B ended %s with TX_UNDERRUN +%0d and TX_BAD +%0d", what,
+                  bad ? "bad" : "good", underruns, timeouts));
+      if (underruns == 0) continue;
+      expect_irq(4, what);
+      raised = 1;
+      break;
     end
-    expect_count("B.TX_UNDERRUN", "a Sync runt of four words cut through from A to B");
-    expect_irq(4, "a Sync runt of four words cut through from A to B");
+    if (!raised) error("no pause ran the cut-through copy on B dry, so UNDERRUN was not raised");
     idle(4000);
     clear_irq();
   endtask
