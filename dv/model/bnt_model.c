@@ -1056,11 +1056,44 @@ static void deliver(const ingress_t *in, const uint8_t *bytes, int len, int opti
               frame_prio(&in->parse), optional, lossy);
 }
 
+// An event message whose PTP header never came whole keeps PATCH_NONE. Its copy leaves with
+// the received cf and originTimestamp, and only a Sync to a two-step port gets twoStepFlag.
+#define PTP_HEADER_BYTES 34
+#define PTP_FLAG_TWO_STEP 0x02
+
+static void runt_event_fix(const ingress_t *in, int egress, unsigned id) {
+  const parse_t *parse = &in->parse;
+  if (parse->cls != BNT_CLS_PTP_EVENT || parse->len >= parse->payload_offset + PTP_HEADER_BYTES)
+    return;
+  expect_list_t *list = &expects[egress];
+  if (list->count == 0 || list->items[list->count - 1].id != id) return;
+  expect_t *item = &list->items[list->count - 1];
+  item->cf_offset = -1;
+  item->ptp_offset = -1;
+  int flag_at = parse->payload_offset + 6;
+  int sync = (in->bytes[parse->payload_offset] & 0xF) == 0;
+  if (sync && egress < BNT_MODEL_PORT_C && bnt_model_ptp_two_step(egress) && flag_at < item->len)
+    item->bytes[flag_at] |= PTP_FLAG_TWO_STEP;
+}
+
 static void ring_copy(const ingress_t *in, int egress, const uint8_t *bytes, int len, int bad,
                       int transit, int optional) {
   int lossy = (in->flags & BNT_MODEL_FL_LOSSY) != 0 || tx_reset[egress];
+  unsigned id = next_id;
   expect_push(egress, bytes, len, bad, in->port, in->parse.cls, in->port, transit,
               frame_prio(&in->parse), optional || link_unsure_flag, lossy);
+  runt_event_fix(in, egress, id);
+}
+
+// The cut-through copy of a frame that ends bad. It is made only on an idle egress, where no limit
+// refuses it, so a copy that does not leave was never made and counts no TX_TAIL_DROP. Only a
+// transmit reset can drop it.
+static void cut_bad_copy(const ingress_t *in, int egress, int optional) {
+  unsigned id = next_id;
+  ring_copy(in, egress, in->bytes, in->parse.len, 1, 1, optional);
+  expect_list_t *list = &expects[egress];
+  if (list->count == 0 || list->items[list->count - 1].id != id) return;
+  list->items[list->count - 1].lossy = tx_reset[egress];
 }
 
 // A copy that may be tail dropped, or whose ring link may be down, sets its bit in the model,
@@ -1178,13 +1211,17 @@ static void hold_apply(ingress_t *in, int egress, int good, int hold, injection_
   lre_port = -1;
   if (hold == HOLD_UNSURE) {
     // Either copy may have taken the port first
-    ring_copy(in, egress, in->bytes, in->parse.len, !good, 1, 1);
+    if (good) ring_copy(in, egress, in->bytes, in->parse.len, 0, 1, 1);
+    else cut_bad_copy(in, egress, 1);
     if (good && index >= 0) expects[egress].items[index].optional = 1;
     glb_dont_care[GLB_DUP_FWD_DISCARD] = 1;
     return;
   }
-  ring_copy(in, egress, in->bytes, in->parse.len, !good, 1, 0);
-  if (!good) return;
+  if (!good) {
+    cut_bad_copy(in, egress, 0);
+    return;
+  }
+  ring_copy(in, egress, in->bytes, in->parse.len, 0, 1, 0);
   // The cut-through copy ended good, so the waiting injection was dropped
   if (index >= 0) expect_remove(egress, index);
   glb_cnt[GLB_DUP_FWD_DISCARD]++;
@@ -1296,12 +1333,12 @@ static void ring_in_hsr(ingress_t *in) {
     } else if (cut) {
       unsigned old = dup_cut_bad(parse->sa, parse->hsr_seq, other_bit, cut_unknown, &unsure);
       if (cut_unknown || unsure) {
-        ring_copy(in, other, in->bytes, parse->len, 1, 1, 1);
+        cut_bad_copy(in, other, 1);
         glb_dont_care[GLB_DUP_FWD_DISCARD] = 1;
       } else if (old) {
         glb_cnt[GLB_DUP_FWD_DISCARD]++;
       } else {
-        ring_copy(in, other, in->bytes, parse->len, 1, 1, 0);
+        cut_bad_copy(in, other, 0);
       }
     }
   }

@@ -597,6 +597,8 @@ int bnt_model_ptp_tx_reset(int port) {
 
 int bnt_model_ptp_fu_open(void) { return fu_open; }
 
+int bnt_model_ptp_two_step(int port) { return port >= 0 && port < PORTS ? regs.two_step[port] : 0; }
+
 // Settles the oldest Follow_Ups that a transmit reset may have dropped as dropped
 void bnt_model_ptp_fu_lost(int count) {
   for (; count > 0; count--) {
