@@ -822,8 +822,11 @@ Node
      - cut-through runts of 3 to 5 words that hold a context, decided up to
        124 byte times before an earlier frame ends on the egress, each
        followed by event messages from every port, at 100 Mb/s with B
-       two-step and ring load from the other port. The runt leaves bad or
-       not at all, CTX_FULL stays 0 and every later event message is
+       two-step and ring load from the other port. A runt that reaches its
+       decision word leaves bad when it was cut through and not at all
+       otherwise. The reference model predicts its copy (twoStepFlag set on
+       B, cf kept) and its counts (RX_RUNT and TX_BAD, no RX_LSDU_ERR, no
+       TX_TAIL_DROP). CTX_FULL stays 0 and every later event message is
        corrected
    * - ``reset_cover``
      - tb_node

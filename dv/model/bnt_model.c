@@ -1035,6 +1035,7 @@ typedef struct {
   int port;
   int good;
   int status;
+  int runt;  // short by length: its LSDU size is not checked
   int flags;
   long long time_ps;
   uint8_t *bytes;
@@ -1289,8 +1290,8 @@ static void ring_in_hsr(ingress_t *in) {
   int lsdu_ok = parse->len >= parse->tag_offset + 8 &&
                 parse->hsr_lsdu == (unsigned)(parse->len - 14 - (parse->vlan ? 4 : 0));
   if (!lsdu_ok && parse->decided) {
-    port_cnt[in->port][CNT_RX_LSDU_ERR]++;
     if (in->status) port_dont_care[in->port][CNT_RX_LSDU_ERR] = 1;
+    else if (!in->runt) port_cnt[in->port][CNT_RX_LSDU_ERR]++;
   }
   int good = in->good && lsdu_ok;
 
@@ -1479,8 +1480,8 @@ static void interlink_lsdu_check(ingress_t *in) {
   int lsdu_ok = parse->len >= parse->tag_offset + 8 &&
                 parse->hsr_lsdu == (unsigned)(parse->len - 14 - (parse->vlan ? 4 : 0));
   if (lsdu_ok) return;
-  port_cnt[in->port][CNT_RX_LSDU_ERR]++;
   if (in->status) port_dont_care[in->port][CNT_RX_LSDU_ERR] = 1;
+  else if (!in->runt) port_cnt[in->port][CNT_RX_LSDU_ERR]++;
   in->good = 0;
 }
 
@@ -1536,6 +1537,7 @@ void bnt_model_release(int port, const uint8_t *bytes, int len, long long time_p
   memcpy(copy, bytes, (size_t)len);
   in.port = port;
   in.status = 0;
+  in.runt = 0;
   in.flags = flags;
   in.time_ps = time_ps;
   in.bytes = copy;
@@ -1708,6 +1710,7 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
   else if (status & BNT_MODEL_ST_FCS) counter = CNT_RX_FCS_ERR;
   port_cnt[port][counter]++;
   in.good = counter == CNT_RX_GOOD;
+  in.runt = runt;
   if (!in.good) lre_cnt[port][LRE_ERRORS]++;
 
   // The node table takes the frame whatever later becomes of it
