@@ -1317,6 +1317,17 @@ with a line the script cannot parse, fails.
      - tb_node
      - a better master appears on B, then its Announces turn worse: parent,
        port state, GM_CHANGE count and interrupt, and LOCK after each change
+   * - ``bmca_same_sender``
+     - tb_node
+     - DANP with the Announces and Syncs of one grandmaster from one sender
+       on both LANs, at equal steps: A is SLAVE and B PASSIVE_SLAVE, with
+       the grandmaster as parent on port 1
+   * - ``bmca_steps``
+     - tb_node
+     - DANP with the grandmaster itself on LAN A and a relay with the same
+       grandmaster two steps further on LAN B: A is SLAVE with the
+       grandmaster as parent, and B is MASTER, because a difference of more
+       than one step makes the A record better but not better by topology
    * - ``bmca_master``
      - tb_node
      - no foreign master: every port MASTER, one-step Syncs on A whose

@@ -32,6 +32,8 @@ package tb_clock_gm_pkg;
   localparam int ADDR_PTP_STATUS = 'h160;
   localparam int ADDR_GM_ID_LO = 'h164;
   localparam int ADDR_GM_ID_HI = 'h168;
+  localparam int ADDR_PARENT_ID_LO = 'h16C;
+  localparam int ADDR_PARENT_ID_HI = 'h170;
   localparam int ADDR_PARENT_PORT = 'h174;
   localparam int ADDR_PTP_COUNTER = 'h2D0;
 
@@ -290,6 +292,7 @@ package tb_clock_gm_pkg;
     tb_gm_path paths[$];
     tb_gm_record records[$];
     bit [47:0] sa;
+    bit [63:0] sender = 0;  // clockIdentity of sourcePortIdentity, the grandmaster's when 0
     bit [7:0] domain = 0;
     int sync_ns = 64_000;
     int announce_ns = 128_000;
@@ -329,7 +332,7 @@ package tb_clock_gm_pkg;
       tb_clock_msg m = new();
       m.msg = kind;
       m.domain = domain;
-      m.src = {dataset.identity, 16'h0001};
+      m.src = {sender != 0 ? sender : dataset.identity, 16'h0001};
       m.sa = sa;
       m.dataset = dataset;
       return m;

@@ -57,6 +57,7 @@ package tb_tests_pkg;
   `include "test_time_pulses.svh"
   `include "test_servo_model.svh"
   `include "test_bmca_failover.svh"
+  `include "test_bmca_topology.svh"
   `include "test_bmca_master.svh"
   `include "test_bmca_change.svh"
   `include "test_servo_gm_interlink.svh"
@@ -282,6 +283,14 @@ package tb_tests_pkg;
       end
       "bmca_failover": begin
         test_bmca_failover test = new();
+        return test;
+      end
+      "bmca_same_sender": begin
+        test_bmca_same_sender test = new();
+        return test;
+      end
+      "bmca_steps": begin
+        test_bmca_steps test = new();
         return test;
       end
       "bmca_master": begin
