@@ -801,6 +801,13 @@ Node
      - B's transmit reset swept across the header decision of a frame cut
        through from A, then a frame that must cut through at once, and a
        second copy of the first frame, which must leave B good exactly once
+   * - ``cut_both_ways``
+     - tb_node
+     - a frame into A and one into B in each round at 1 Gb/s, the B frame
+       starting from 12 byte times before to 11 after the A frame, so that
+       the two header decisions meet in either order and in one cycle. Both
+       egress ports are idle, and every copy must leave within the 600 ns
+       cut-through latency
    * - ``cut_buffer_full``
      - tb_node
      - a frame admitted into the last 16 free cells, forwarded and counted
@@ -1334,6 +1341,7 @@ with a line the script cannot parse, fails.
        origin and cf match the time of day at SFD out within 1.5 ns,
        two-step Syncs on B each followed by its Follow_Up, Announces of the
        own dataset, the sourcePortIdentity and logMessageInterval of each,
+       STATE_CHANGE counted and then standing still while the states hold,
        and tshark decoding of every message
    * - ``bmca_redbox``
      - tb_node

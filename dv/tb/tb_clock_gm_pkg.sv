@@ -40,6 +40,7 @@ package tb_clock_gm_pkg;
   localparam int COUNT_SYNC_SENT = 18;
   localparam int COUNT_ANNOUNCE_SENT = 19;
   localparam int COUNT_ANNOUNCE_TIMEOUT = 20;
+  localparam int COUNT_STATE_CHANGE = 21;
   localparam int COUNT_GM_CHANGE = 22;
   localparam int COUNT_SERVO_SAMPLE = 23;
   localparam int COUNT_SERVO_STEP = 24;

@@ -66,6 +66,7 @@ package tb_tests_pkg;
   `include "test_ptp_sup_load.svh"
   `include "test_time_reaim.svh"
   `include "test_cut_underrun.svh"
+  `include "test_cut_both_ways.svh"
   `include "test_cut_tx_reset.svh"
   `include "test_cut_buffer_full.svh"
   `include "test_ingress_ts.svh"
@@ -291,6 +292,10 @@ package tb_tests_pkg;
       end
       "bmca_steps": begin
         test_bmca_steps test = new();
+        return test;
+      end
+      "cut_both_ways": begin
+        test_cut_both_ways test = new();
         return test;
       end
       "bmca_master": begin

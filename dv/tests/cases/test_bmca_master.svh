@@ -109,7 +109,10 @@ class test_bmca_master extends tb_test;
 
   task run();
     bit [31:0] status;
+    bit [31:0] later_status;
     bit [31:0] value;
+    bit [31:0] changes;
+    bit [31:0] later_changes;
 
     env.reset_all();
     vif = tb_clock_probes::find("tb_node");
@@ -138,7 +141,16 @@ class test_bmca_master extends tb_test;
         env.scoreboard.error($sformatf("%s is %s, not MASTER", port_name(port),
                                        state_name(port_state(status, port))));
 
+    // STATE_CHANGE counts only cycles with a change, so it stands still while the states hold
+    env.reg_read(ADDR_PTP_COUNTER + 4 * COUNT_STATE_CHANGE, changes);
     #(64'd4_000_000);
+    env.reg_read(ADDR_PTP_COUNTER + 4 * COUNT_STATE_CHANGE, later_changes);
+    clock_status(env.axil, later_status);
+    $display("MASTER STATE_CHANGE %0d, then %0d after 4 us", changes, later_changes);
+    if (changes == 0) env.scoreboard.error("STATE_CHANGE did not count the change to MASTER");
+    if (later_status[10:0] == status[10:0] && later_changes != changes)
+      env.scoreboard.error($sformatf("STATE_CHANGE went from %0d to %0d while no state changed",
+                                     changes, later_changes));
     if (missed != 0)
       env.scoreboard.error($sformatf("%0d Syncs left before the time of day at their SFD could be read",
                                      missed));
