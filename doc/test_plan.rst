@@ -1203,6 +1203,13 @@ Node
      - B's transmit reset swept across the header decision of a frame cut
        through from A, then a frame that must cut through at once, and a
        second copy of the first frame, which must leave B good exactly once
+   * - ``cut_both_ways``
+     - tb_node
+     - a frame into A and one into B in each round at 1 Gb/s, the B frame
+       starting from 12 byte times before to 11 after the A frame, so that
+       the two header decisions meet in either order and in one cycle. Both
+       egress ports are idle, and every copy must leave within the 600 ns
+       cut-through latency
    * - ``cut_buffer_full``
      - tb_node
      - a frame admitted into the last 16 free cells, forwarded and counted
@@ -1224,8 +1231,11 @@ Node
      - cut-through runts of 3 to 5 words that hold a context, decided up to
        124 byte times before an earlier frame ends on the egress, each
        followed by event messages from every port, at 100 Mb/s with B
-       two-step and ring load from the other port. The runt leaves bad or
-       not at all, CTX_FULL stays 0 and every later event message is
+       two-step and ring load from the other port. A runt that reaches its
+       decision word leaves bad when it was cut through and not at all
+       otherwise. The reference model predicts its copy (twoStepFlag set on
+       B, cf kept) and its counts (RX_RUNT and TX_BAD, no RX_LSDU_ERR, no
+       TX_TAIL_DROP). CTX_FULL stays 0 and every later event message is
        corrected
    * - ``reset_cover``
      - tb_node
@@ -1238,8 +1248,10 @@ Node
      - tb_node
      - interrupt bits 3 to 5, 7 to 13 and 21 raised from the pins, each with
        its write-one-to-clear and ``o_irq`` checks. With ``reg_map`` every
-       bit is raised from the pins. ``irq_underrun`` raises UNDERRUN with a
-       4-word Sync runt cut through to an idle B
+       bit is raised from the pins. ``irq_underrun`` raises UNDERRUN from
+       the pins at 100 Mb/s, with a frame cut through from A to an idle B
+       whose receive clock stops for just under the stall timeout, and
+       checks TX_UNDERRUN and the bad end of the copy on B
    * - ``pdelay_tx_reset``
      - tb_node
      - a Pdelay_Req into two-step B with B's transmit reset swept against
@@ -1714,12 +1726,24 @@ with a line the script cannot parse, fails.
      - tb_node
      - a better master appears on B, then its Announces turn worse: parent,
        port state, GM_CHANGE count and interrupt, and LOCK after each change
+   * - ``bmca_same_sender``
+     - tb_node
+     - DANP with the Announces and Syncs of one grandmaster from one sender
+       on both LANs, at equal steps: A is SLAVE and B PASSIVE_SLAVE, with
+       the grandmaster as parent on port 1
+   * - ``bmca_steps``
+     - tb_node
+     - DANP with the grandmaster itself on LAN A and a relay with the same
+       grandmaster two steps further on LAN B: A is SLAVE with the
+       grandmaster as parent, and B is MASTER, because a difference of more
+       than one step makes the A record better but not better by topology
    * - ``bmca_master``
      - tb_node
      - no foreign master: every port MASTER, one-step Syncs on A whose
        origin and cf match the time of day at SFD out within 1.5 ns,
        two-step Syncs on B each followed by its Follow_Up, Announces of the
        own dataset, the sourcePortIdentity and logMessageInterval of each,
+       STATE_CHANGE counted and then standing still while the states hold,
        and tshark decoding of every message
    * - ``bmca_redbox``
      - tb_node

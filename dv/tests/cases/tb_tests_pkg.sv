@@ -57,6 +57,7 @@ package tb_tests_pkg;
   `include "test_time_pulses.svh"
   `include "test_servo_model.svh"
   `include "test_bmca_failover.svh"
+  `include "test_bmca_topology.svh"
   `include "test_bmca_master.svh"
   `include "test_bmca_change.svh"
   `include "test_servo_gm_interlink.svh"
@@ -65,6 +66,7 @@ package tb_tests_pkg;
   `include "test_ptp_sup_load.svh"
   `include "test_time_reaim.svh"
   `include "test_cut_underrun.svh"
+  `include "test_cut_both_ways.svh"
   `include "test_cut_tx_reset.svh"
   `include "test_cut_buffer_full.svh"
   `include "test_ingress_ts.svh"
@@ -283,6 +285,18 @@ package tb_tests_pkg;
       end
       "bmca_failover": begin
         test_bmca_failover test = new();
+        return test;
+      end
+      "bmca_same_sender": begin
+        test_bmca_same_sender test = new();
+        return test;
+      end
+      "bmca_steps": begin
+        test_bmca_steps test = new();
+        return test;
+      end
+      "cut_both_ways": begin
+        test_cut_both_ways test = new();
         return test;
       end
       "bmca_master": begin
