@@ -1016,6 +1016,31 @@ free again.
      - one access per client every eight cycles with all clients at full
        rate
 
+Transmit path unit
+------------------
+
+``tb_tx_path`` sends random frames through one transmit path and its MAC
+against a byte model of the edit, the correctionField patch and the FCS. It
+fails on any underrun of a ring port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Checks
+   * - ``tx_path_unit``, ``tx_path_rand``
+     - 400 frames at 1 Gb/s, and 200 from a random start state
+   * - ``tx_path_two_step``
+     - two-step egress, reports and Follow_Up requests
+   * - ``tx_path_toggle``
+     - the port enable dropped and raised between frames
+   * - ``tx_path_mii``
+     - MII at 100 Mb/s, two-step, with the enable toggled
+   * - ``tx_path_short_disable``, ``tx_path_short_disable_mii``
+     - the enable dropped for the one core cycle in which the MAC takes a
+       word in mid-frame, at 1 Gb/s and on MII
+
 Node
 ----
 
@@ -1823,6 +1848,11 @@ drift section.
      - logSyncInterval -7, -4 (three paths) and 0, each with the reset gains
        (KP 2^31, KI 2^28), the largest (2^32 - 1 for both) and the smallest
        run (KP 2^29, KI 2^25), through the time base model
+   * - ``servo_window``
+     - tb_servo
+     - COMBINE_WINDOW of 2 us: two samples of one Sync 100 cycles apart
+       give one update, and 2 us and 8 cycles apart give two, at two tick
+       phases
    * - ``servo_time_base_l7``
      - tb_servo
      - logSyncInterval -7 with the largest gains through the time base RTL

@@ -72,10 +72,10 @@ What is built and tested now:
   counters),
   node table counters, and 24 interrupt sources with status, enable and
   write-one-to-clear.
-- A PTP queue per egress port (transit half first) served ahead of
-  priority 7, with one copy of another queue after each PTP copy, and a
-  fixed share of 32 copies and 32 cells that supervision and user frames
-  cannot take. A reserve of 16 cells of PORT_CELL_LIMIT keeps priority 7
+- A PTP queue per egress port served ahead of every priority, with one copy
+  of priority 7 after each PTP copy and one local copy after at most four
+  transit copies, and a fixed share of 32 copies and 32 cells that
+  supervision and user frames cannot take. A reserve of 16 cells of PORT_CELL_LIMIT keeps priority 7
   ahead of best-effort copies.
 - Two-sided reset handshakes on every clock-domain crossing.
 
@@ -103,8 +103,8 @@ make lint elab test mutants formal coverage
 | `make elab` | synthesis lint of the whole node: no latch, loop, undriven or multiply driven net |
 | `make test` | every line of `dv/tests/tests.list` in the simulator, with the capture check of each run, the servo model comparison and the union of the residence runs |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each planted in a copy and run against its test |
-| `make formal` | the SymbiYosys proofs and cover tasks of `dv/formal` (own frames, FIFO order, duplicate table, node table, cell allocator) |
-| `make coverage` | the tests of `dv/coverage/runs.list` in Verilator, line and branch coverage of the RTL against 90 %, with the exclusions of `dv/coverage/exclusions.tsv` |
+| `make formal` | the SymbiYosys proofs and cover tasks of `dv/formal` (own frames, FIFO order, duplicate table, node table, cell allocator, PTP context table) |
+| `make coverage` | the tests of `dv/coverage/runs.list` in Verilator: line and branch coverage of every RTL file against 90 %, and every cover point of `dv/cover`, with the exclusions of `dv/coverage/exclusions.tsv` and the open gaps of `dv/coverage/open.tsv` |
 | `make equiv` | the equivalence proofs of the surviving mutants, from scratch in `BUILD`, outside CI |
 | `make model` | the two Murphi models (needs the `rumur` package), outside CI |
 | `make synth` | full-node synthesis at the slow corner, outside CI |
