@@ -140,15 +140,6 @@ The commands of the simulator and the synthesis and layout tools are in
 Each line is a missing feature, a missed target or a known weakness, with its
 reason. None of them makes `make test` fail.
 
-- The residence-time target is not met on this RTL, and the eleven
-  `tc_residence_*` runs are listed known. In each of them the transparent
-  clock's context table runs full (CTX_FULL reads about 490 in
-  `tc_residence_1000_s41`), so event messages are dropped and some copies
-  never leave. The reworked transparent clock passes every residence run
-  on its own (13,680 messages, max 2.549 ns, mean -0.001 ns), so the fault
-  comes from its merge with another change of this release. It is not yet
-  found. A context entry that is not given back under load is the likely
-  cause.
 - With the reset limits, three ring and interlink egress ports at 192 cells
   of PORT_CELL_LIMIT each, three PTP shares of 32 cells and four open
   reservations of 16 cells add up to 736 cells against the 512 of the
@@ -215,25 +206,9 @@ reason. None of them makes `make test` fail.
   5 of 9 following two-step Syncs on A were held in one `irq_pins` probe,
   and none counted as dropped. The cause is not known, and `irq_pins` now
   uses B for that case.
-- `tc_runt_reuse` is listed known. With the runt fix of the transparent
-  clock no assertion fires, no egress stops and every event message after
-  the runts is corrected, but the test still ends with errors on the runts
-  themselves: their cut-through copies leave B bad, as the specification
-  requires, and the reference model does not yet expect those copies or
-  their RX_LSDU_ERR and TX_TAIL_DROP counts.
-- `irq_underrun` is listed known. Its stimulus, a 4-word Sync runt cut
-  through to an idle B, no longer runs the copy dry since the runt fix, so
-  the test sees no UNDERRUN. `cut_underrun` makes underruns from the pins
-  and checks TX_UNDERRUN, but not the interrupt bit.
 - A frame cut in its FCS by a transmit reset counts TX_TAIL_DROP, but may
   already have counted TX_BAD or TX_UNDERRUN, which count when the data
   ends.
-- `make synth` misses the core clock by 42 ps on this RTL. The worst path
-  runs from the receive parser's slew window sum into the time of day
-  compensation (a three-input add). The window itself was restructured to
-  take its pop from a stored leaving cycle, which brought the miss from
-  264 ps to 42 ps. The remaining add needs a pipeline stage that keeps the
-  window aligned with the SFD.
 - The cut-through settle time of a ring port assumes an underrun reaches the
   core within about four transmit clocks (`a_underrun_on_cut`, no formal
   proof). At 1 Gb/s no test found a cut-through underrun whose frame then
@@ -249,27 +224,61 @@ reason. None of them makes `make test` fail.
   `make pnr` call has run. `bnt_fwd` and `bnt_tc` are past 40,000 cells and
   were laid out whole. Hold repair against the SDC's port budgets pads unit
   outputs, so unit areas after layout are 1.4 to 3.4 times their
-  synthesized cell counts.
+  synthesized cell counts. Synthesized alone with the node's port budgets,
+  the receive parser of this RTL misses the core clock by 234 ps (from
+  `i_speed` through the weight multiply and from `i_slew_ahead` into the
+  slew sums), so its unit layout would need a change of those budgets or a
+  register on the speed decode.
 - The gate-level run from a random two-state start (`make gate`, run
   `danh`) ended on its 4,000 s time-out before the test printed anything.
   The run from unknown registers (`danh_x`) passes.
-- `make equiv` and `make model` were not run since this release's RTL
-  changes. The equivalence proofs of M17 and M30 were not rerun after their
-  lines moved.
-- The test plan's cover points are not written as covergroups in the builds
-  yet, so `make coverage` measures lines and branches only, and it checks
-  the total against 90 %, not each file. The servo loop, BMCA and peer
-  delay files are below 90 % on their own. The ring, QuadBox and LAN tops
-  and the `+RANDOM_STATE` runs are not in the coverage set.
-- The duplicate table's formal proof is bounded (depth 24). The cell
-  allocator's proof is bounded at 36 cycles with 16 cells, so it covers a
-  cell's first reuse but not frames of more than one cell, and its
-  unbounded task was undecided. The transparent clock's context reuse has
-  no formal proof. The allocator proof assumes a writer releases its
-  reference only after its frame ended, which no assertion checks.
-- The RTL files added or reworked this release have no mutant rows yet
-  (the transparent clock, peer delay, BMCA, servo, supervision and several
-  forwarding, transmit and common files).
+- `make equiv` and `make model` were not run in full since this release's
+  RTL changes. Each new equivalence proof (M56, M65, M67, M71, M73, M77,
+  M95, M97, M102) passed when run alone, and the proofs of M17 and M30
+  were not rerun after their lines moved. The control runs with a real
+  difference were made for M65, M67, M95 and M97 only.
+COVERAGE_PLACEHOLDER
+- The duplicate table's formal proof is bounded (22 cycles, six requests),
+  and k-induction and PDR with lemmas were undecided. The six-request depth
+  is argued from the pipeline in the test plan, not proved, and the proof
+  takes four keys, a stopped age clock and no flush after the first. The
+  cell allocator's proof is bounded at 36 cycles with 16 cells, so it
+  covers a cell's first reuse but not frames of more than one cell, and its
+  unbounded task was undecided. The allocator proof assumes a writer
+  releases its reference only after its frame ended, which no assertion
+  checks.
+- The context table's ownership proof is unbounded but assumes that every
+  fill, end and generator write is taken before the next one of its writer.
+  The task `ctx_spacing` checks that assumption from the record spacing of
+  each port over a bounded run of 12 cycles only. The table's read order
+  assertions (`a_fold_alone`, `a_fold_after_fill`, `a_patch_current`,
+  `a_view_current`) run in simulation only.
+- After DUP_FORGET is raised without a flush, the duplicate table unit
+  testbench accepts either a hit or a miss from entries that had expired
+  under the old forget time, as the specification allows, and where such an
+  entry sits below a free way it does not check the way of the new entry.
+  No directed test looks up an expired, unscrubbed entry after a raise; the
+  random stream reaches it in some seeds.
+- A flood of PTP-class frames holds off priorities 0 to 6 of its egress
+  port, as a flood of priority 7 can. It takes at most every other frame
+  from priority 7, so supervision frames still leave.
+- The receive parser's slew fraction may weight the slew of the cycle
+  before the partial cycle at the SFD. This was found by reading the RTL
+  against the time base, not by a test, and the error is below one slew
+  step for one cycle per slew change.
+- A transmit path testbench run with random one-cycle port disables added
+  to `tx_path_mii` (+TOGGLE +TWO_STEP, seed 4) produced a wrong
+  correctionField byte in frame 130. It was seen once in a probe and not
+  investigated, and no listed test runs that stimulus.
+- `irq_underrun` needs a writer pause in a narrow band to make an underrun,
+  so it tries five pauses from 1,967 to 2,005 ns and fails if none of them
+  underruns. At its seed the third one does.
+- The reference model predicts the copies of a PTP runt exactly only when
+  the runt is shorter than the 34-byte PTP header. A runt with a whole
+  header and a short body is not predicted separately.
+- `pdelay_resp_drop` with seed 5 instead of 119 fails: the reference model
+  expects one TX_TAIL_DROP on B where the RTL counts none, at 90 % and at
+  75 % forwarded load. The cause is not known.
 - The reference model checks a paced supervision frame's lateness only
   against lower-priority frames and idle time on its port, counts the PTP
   share short by generated PTP messages, keeps its PTP counters through
