@@ -875,8 +875,8 @@ last run of each and what was not run.
      - Last run
    * - ``make synth``
      - the whole node at the slow corner, 384 MHz
-     - missed by 42 ps on ``core_clk``, from the receive parser's slew
-       window sum into the time of day compensation
+     - missed by 1.4 ps on ``core_clk``, from the receive parser's slew
+       window into its slew total (381,378 cells, 114,201 um2)
    * - ``make pnr``
      - every unit of ``bnt_node`` laid out from its own file list, one
        config and the node's SDC, checked at both corners, and each routed
@@ -898,7 +898,9 @@ last run of each and what was not run.
    * - ``make equiv``
      - every equivalence proof of the mutant table from scratch in its own
        build folder
-     - not run in full since the RTL changes of this release
+     - not run in full since the RTL changes of this release; each new
+       proof (M56, M65, M67, M71, M73, M77, M95, M97, M102) passed alone
+       with ``make equiv EQUIV_MUTANTS=MNN``
    * - ``make model``
      - the two Murphi models
      - not run since the RTL changes of this release
