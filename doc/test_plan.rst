@@ -1235,6 +1235,14 @@ Node
        the two header decisions meet in either order and in one cycle. Both
        egress ports are idle, and every copy must leave within the 600 ns
        cut-through latency
+   * - ``cut_b_busy``
+     - tb_node
+     - bursts of six short frames into A for the node, for all nodes and
+       for a remote node, and twenty link-local frames from C, whose frame
+       ends keep the commit busy while A's egress stays idle. In each round
+       a frame into B for a remote node starts at a point swept over two A
+       frame times. Every B copy must leave A within the 600 ns cut-through
+       latency
    * - ``cut_buffer_full``
      - tb_node
      - a frame admitted into the last 16 free cells, forwarded and counted

@@ -67,6 +67,7 @@ package tb_tests_pkg;
   `include "test_time_reaim.svh"
   `include "test_cut_underrun.svh"
   `include "test_cut_both_ways.svh"
+  `include "test_cut_b_busy.svh"
   `include "test_cut_tx_reset.svh"
   `include "test_cut_buffer_full.svh"
   `include "test_ingress_ts.svh"
@@ -297,6 +298,10 @@ package tb_tests_pkg;
       end
       "cut_both_ways": begin
         test_cut_both_ways test = new();
+        return test;
+      end
+      "cut_b_busy": begin
+        test_cut_b_busy test = new();
         return test;
       end
       "bmca_master": begin
