@@ -1241,8 +1241,8 @@ Node
        for a remote node, and twenty link-local frames from C, whose frame
        ends keep the commit busy while A's egress stays idle. In each round
        a frame into B for a remote node starts at a point swept over two A
-       frame times. Every B copy must leave A within the 600 ns cut-through
-       latency
+       frame times, with the receive clocks of A and B at +60 and -60 ppm.
+       Every B copy must leave A within the 600 ns cut-through latency
    * - ``cut_buffer_full``
      - tb_node
      - a frame admitted into the last 16 free cells, forwarded and counted

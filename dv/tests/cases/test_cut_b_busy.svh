@@ -2,7 +2,8 @@
 // for the node itself, for all nodes and for a remote node, none of which go back out of A, and
 // C sends link-local frames, which end on C and go nowhere. Their frame ends keep the commit busy
 // while A's egress stays idle. A frame for a remote node enters B during the burst, its start
-// swept over two A frame times, so that its header decision meets the frame ends at many
+// swept over two A frame times. The receive clocks of A and B run 60 ppm fast and slow, so that
+// the header decision also drifts against the core clock and meets the frame ends at many
 // phases. A is idle at every decision, so every B copy must cut through and leave A within the
 // 600 ns latency target.
 class test_cut_b_busy extends tb_test;
@@ -22,6 +23,8 @@ class test_cut_b_busy extends tb_test;
     env.reset_all();
     env.configure(MODE_DANH);
     env.wait_reboot();
+    env.gmii[PORT_A].rx_ppm = 60;
+    env.gmii[PORT_B].rx_ppm = -60;
 
     for (int round = 0; round < ROUNDS; round++) begin
       longint latency;
