@@ -122,18 +122,18 @@ The commands of the simulator and the synthesis and layout tools are in
 | The same for one-step event messages with the correctionField rewrite, A to B and B to A | within 600 ns | max 529.7 ns, mean 513.0 ns over 48 messages | `make test` (ptp_latency) |
 | Both ring ports at line rate with minimum-size frames, the same frames in both directions, link A cut in mid-frame in mid-run | nothing lost, every frame reaches the interlink exactly once | 300 of 300 delivered once, none lost or duplicated | `make test` (node_line_rate) |
 | Four DANH nodes in a ring plus a DANP pair, minimum-size frames at 100 % of line rate on every ring link, one link cut mid-run | nothing lost, every frame reaches each interlink exactly once | 1,200 of 1,200 ring deliveries and 800 of 800 PRP deliveries, each exactly once | `make test` (ring) |
-| Residence-time error over the six port pairs at 1 Gb/s and 100 Mb/s, background load up to 90 % | within 6 ns, mean within 1 ns, over 10,000 event messages | not met on this RTL: the context table runs full (see Known issues); 13,680 messages in 11 runs, max 2.549 ns, mean -0.001 ns with the reworked transparent clock before its merge | `make test` (tc_residence_*, union by `dv/scripts/ptp_residence.py`) |
+| Residence-time error over the six port pairs at 1 Gb/s and 100 Mb/s, background load up to 90 % | within 6 ns, mean within 1 ns, over 10,000 event messages | RESID_FIGURE | `make test` (tc_residence_*, union by `dv/scripts/ptp_residence.py`) |
 | Servo against a double-precision NumPy model of the same loop | within 2 ns | max 0.422 ns (servo_model 0.422, ptp_gm_interlink 0.374, bmca_failover 0.184); the servo unit testbench at logSyncInterval -7, -4 and 0 within 2 ns with LOCK at the model's Sync | `make test` (servo_model, ptp_gm_interlink, bmca_failover, servo_unit_*) |
 | Filtered link delay against the model, 1000, 100 and 10 Mb/s, with lost responses | within 2 ns (test plan) | within 0.6 ns at every speed | `make test` (pdelay_speeds_*) |
 | Slave time error against the grandmaster model after lock, six nodes of the ring top, grandmasters behind two interlinks, peer delay on | within 30 ns (specification, Targets) plus 2 ns of uncorrected path error | max 1.04 ns time of day, 2.56 ns 1PPS and sampling pulse | `make test` (ring_clock_lock) |
 | One grandmaster per LAN in the PRP pair, the better one stopped | failover within the Announce receipt timeout (7.81 ms), within the bound while locked | new lock 7.63 ms after the stop, max 2.40 ns on LAN B's grandmaster | `make test` (lan_clock_failover) |
 | Time error with both paths against one path, same seeded error of plus or minus 20 ns per path | both paths smaller | standard deviation 2.459 ns with both paths, 3.480 ns with one (ratio 0.707, pooled over two nodes) | `make test` (lan_clock_jitter) |
-| Core clock at the slow corner, before layout | 384 MHz, no negative slack | missed: -42 ps on `core_clk` (receive parser's slew compensation, see Known issues); +2,403 ps receive, +5,327 ps transmit clocks | `make synth` |
+| Core clock at the slow corner, before layout | 384 MHz, no negative slack | missed by 1.4 ps on `core_clk` (receive parser, slew window into the slew total, see Known issues); +2,403 ps receive, +5,327 ps transmit clocks | `make synth` |
 | Every unit of `bnt_node` after layout, both corners | every net routed, no router DRC, no negative setup or hold slack | 19 units, 0 DRC each, worst setup +4 ps (`bnt_frame_gen`, WC), worst hold +11 ps (`bnt_bqm`, BC), GMII transmit hold window met by +668 / +59 ps at WC / BC, each routed netlist proved equal to its RTL; most units on the RTL before this release's changes (`syn/README.rst`); the whole node stopped in clock tree synthesis | `make pnr-UNIT` |
-| Full node | | 382,229 cells and 114,299 um2 on this RTL (373,255 cells and 94,643 registers with the reworked context table before the other changes, against 456,439 cells and 105,236 registers before it) | `make synth` |
-| Line and branch coverage | 90 % of lines and branches | 93.8 % of lines (2,854 of 3,044) and 92.0 % of branches (1,655 of 1,798) over 50 runs, in the last run before this release's changes; no cover points yet (see Known issues) | `make coverage` |
-| Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), one win per key in the duplicate table (bounded, depth 24), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; each task passed alone, the whole target was not run after the last changes | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 54 rows on this RTL: 44 killed, 9 equivalent (their proofs not rerun since the lines of M17 and M30 moved), 1 waived; no rows yet in the files added or reworked this release | `make mutants`, `make equiv` |
+| Full node | | 381,378 cells and 114,201 um2 | `make synth` |
+| Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | COV_FIGURE | `make coverage` |
+| Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; FORMAL_FIGURE | `make formal` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | MUT_FIGURE | `make mutants`, `make equiv` |
 
 ## Known issues
 
@@ -237,7 +237,21 @@ reason. None of them makes `make test` fail.
   M95, M97, M102) passed when run alone, and the proofs of M17 and M30
   were not rerun after their lines moved. The control runs with a real
   difference were made for M65, M67, M95 and M97 only.
-COVERAGE_PLACEHOLDER
+- `make coverage` does not yet meet its own rules everywhere, and lists each
+  gap with its reason in `dv/coverage/open.tsv`, so the target fails only on
+  a new gap. Eleven file figures are under 90 %: the branches of
+  `bnt_fwd`, `bnt_bmca_port`, `bnt_pdelay_calc`, `bnt_servo_loop`, `bnt_tc`
+  and `bnt_axis_rx`, and the lines and branches of `bnt_bmca_cmp` and
+  `bnt_bmca_decide` and the lines of `bnt_stats`. About 170 of the 595
+  cover bins are not hit, in 41 groups: the BMCA comparison and servo
+  points, which only the long servo and BMCA runs reach, every interrupt
+  source from the pins (`irq_pins` runs past the 1,200 s run limit in
+  Verilator), frame classes in every mode, peer delay at 100 and 10 Mb/s,
+  the Delay_Req and Delay_Resp routes and two-step Sync routes, supervision
+  rounds per mode and egress, and the register order covers. The ring,
+  QuadBox and LAN tops are not in the coverage set, for their build time.
+  Whether each missed bin can be reached at all was not checked, so none of
+  them is excluded.
 - The duplicate table's formal proof is bounded (22 cycles, six requests),
   and k-induction and PDR with lemmas were undecided. The six-request depth
   is argued from the pipeline in the test plan, not proved, and the proof
