@@ -131,7 +131,7 @@ The commands of the simulator and the synthesis and layout tools are in
 | Core clock at the slow corner, before layout | 384 MHz, no negative slack | missed by 1.4 ps on `core_clk` (receive parser, slew window into the slew total, see Known issues); +2,403 ps receive, +5,327 ps transmit clocks | `make synth` |
 | Every unit of `bnt_node` after layout, both corners | every net routed, no router DRC, no negative setup or hold slack | 19 units, 0 DRC each, worst setup +4 ps (`bnt_frame_gen`, WC), worst hold +11 ps (`bnt_bqm`, BC), GMII transmit hold window met by +668 / +59 ps at WC / BC, each routed netlist proved equal to its RTL; most units on the RTL before this release's changes (`syn/README.rst`); the whole node stopped in clock tree synthesis | `make pnr-UNIT` |
 | Full node | | 381,378 cells and 114,201 um2 | `make synth` |
-| Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | COV_FIGURE | `make coverage` |
+| Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | lines 97.8 % (3,236 of 3,309) and branches 95.6 % (1,889 of 1,976) in total over 58 runs; 11 file figures under 90 % and 166 of 595 cover points open, each listed with its reason (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; FORMAL_FIGURE | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | MUT_FIGURE | `make mutants`, `make equiv` |
 
@@ -242,8 +242,9 @@ reason. None of them makes `make test` fail.
   a new gap. Eleven file figures are under 90 %: the branches of
   `bnt_fwd`, `bnt_bmca_port`, `bnt_pdelay_calc`, `bnt_servo_loop`, `bnt_tc`
   and `bnt_axis_rx`, and the lines and branches of `bnt_bmca_cmp` and
-  `bnt_bmca_decide` and the lines of `bnt_stats`. About 170 of the 595
-  cover bins are not hit, in 41 groups: the BMCA comparison and servo
+  `bnt_bmca_decide` and the lines of `bnt_stats`. Of the 595 cover
+  points, 406 are hit, 23 are excluded as unreachable and 166 are open, in
+  41 groups: the BMCA comparison and servo
   points, which only the long servo and BMCA runs reach, every interrupt
   source from the pins (`irq_pins` runs past the 1,200 s run limit in
   Verilator), frame classes in every mode, peer delay at 100 and 10 Mb/s,
