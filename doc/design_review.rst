@@ -20,6 +20,11 @@ were reviewed the same way before their RTL, by a reviewer who saw only the
 requirements and those sections (DR-27 to DR-37). DR-36 has no fix in the
 RTL and stands in the README's known issues.
 
+DR-38 and DR-39 were not found by a review. The residence runs found the
+first on the merged RTL, and a bounded proof of the context table found the
+second. They are kept here because each changed a section of the
+specification.
+
 Each row names the tests, models and runs of the Bitternut-HSR test plan
 that cover it, by the names used there. A name marked planned has no test
 yet.
@@ -385,3 +390,21 @@ yet.
        waits, so supervision frames still leave. Priorities 0 to 6 wait
        behind the PTP queue as they wait behind priority 7.
      - ``bqm_unit``
+   * - DR-38
+     - When a copy of any other queue went first after each PTP copy, a
+       port under best-effort load of long frames sent one PTP message per
+       frame. Its PTP queue grew, the local half never had a turn behind
+       the transit half, and every queued event message kept its
+       transparent clock context until the table ran full.
+     - high
+     - Only priority 7 takes turns with the PTP queue, and the local half
+       gets one copy after at most four transit copies in a row.
+     - ``tc_residence_*``, ``bqm_unit`` (PTP local turn)
+   * - DR-39
+     - The context table's write ports served C after the ring ports, so an
+       end write of C could wait behind the fold, the generator take and
+       the ring writes until the next record of C, four cycles later,
+       replaced it.
+     - medium
+     - C is served ahead of the ring ports.
+     - ``ctx_spacing``
