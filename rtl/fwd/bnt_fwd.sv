@@ -551,6 +551,14 @@ module bnt_fwd
       (event_valid && event_pick.fixed_valid) |-> !cut_any);
   a_end_last_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(end_last_r));
+
+  // A port's cut-through event is taken only in a cycle in which the commit takes it,
+  // so the port never lets go of an event that nobody handles
+  a_cut_ready_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_ready[PORT_A] |-> event_ready);
+  a_cut_ready_b :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cut_ready[PORT_B] |-> event_ready && !cut_valid[PORT_A]);
 `endif
 
 endmodule
