@@ -845,12 +845,12 @@ CI targets
      - the two Murphi models
    * - formal
      - CI
-     - ``fv_own_frame``, ``fv_fifo``, ``fv_dup_once``,
-       ``fv_node_table`` and ``fv_tc_ctx``, with their cover tasks
+     - ``fv_own_frame``, ``fv_fifo``, ``fv_dup_once``, ``fv_node_table``,
+       ``fv_cell_alloc`` and ``fv_tc_ctx``, with their cover tasks
    * - coverage
      - CI
-     - line and branch coverage of the RTL in Verilator, and the cover
-       points found
+     - line and branch coverage of every RTL file in Verilator, and every
+       cover point, against the exclusions and the open gaps
    * - mutants
      - CI
      - the mutant table against its tests; equivalent and waived survivors
