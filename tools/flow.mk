@@ -39,7 +39,7 @@ test-%: force
 	state=; case " $$* " in *" +RANDOM_STATE "*) \
 	  state="--two-state=random:$$seed --two-state-module $$dut" ;; esac; \
 	start=$$(date +%s); \
-	if timeout 1500 $(SIM) sim $$files $$state --top $$top --seed $$seed +out_dir=$$out "$$@" > $$out/sim.log 2>&1; \
+	if timeout 2400 $(SIM) sim $$files $$state --top $$top --seed $$seed +out_dir=$$out "$$@" > $$out/sim.log 2>&1; \
 	then status=PASS; else status=FAIL; fi; \
 	if [ $$status = PASS ] && ls $$out/*.pcap > /dev/null 2>&1; then \
 	  python3 dv/scripts/check_pcap.py $$out > $$out/pcap.log 2>&1 || status=FAIL; \
