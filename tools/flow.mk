@@ -4,7 +4,9 @@
 SIM      ?= poppy
 SYNTH    ?= gatesyn
 TESTLIST := dv/tests/tests.list
-TESTS    := $(shell awk '!/^[[:space:]]*\#/ && NF {print $$1}' $(TESTLIST) 2>/dev/null)
+# The ring, QuadBox and LAN tops run longest, so their tests start first.
+TESTS    := $(shell awk '!/^[[:space:]]*\#/ && NF { if ($$2 ~ /^tb_(clock_lan|ring|quad)$$/) first = first " " $$1; \
+              else rest = rest " " $$1 } END { print first rest }' $(TESTLIST) 2>/dev/null)
 
 .PHONY: test elab force
 
