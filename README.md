@@ -91,10 +91,12 @@ What is built and tested now:
 ## Building and testing
 
 The continuous-integration script `.ci/run` installs tshark and NumPy and
-runs the test command:
+runs the test commands:
 
 ```
-make lint elab test mutants formal coverage
+make lint elab test
+make -j2 mutants formal
+make coverage
 ```
 
 | target | what it does |
