@@ -792,9 +792,8 @@ about two rows to every RTL file that had none (M55 to M104), 27 files in
 all. A row whose test is a listed known issue is planted but not run, and it
 is reported as pending until the test passes.
 
-The rows up to M54 are counted from the last ``make mutants`` run and the
-single runs before it. The rows of the third draw were each run alone with
-``make mutant-MNN``. Together they gave the tally below.
+The last ``make mutants`` run, on this RTL with every row, gave the tally
+below.
 
 .. list-table::
    :header-rows: 1
@@ -802,19 +801,14 @@ single runs before it. The rows of the third draw were each run alone with
    * - Verdict
      - Rows
    * - killed
-     - 79
+     - 84
    * - equivalent (``make equiv``)
      - 18 (M17, M22, M30, M33, M36, M42, M44, M49, M54, M56, M65, M67, M71,
        M73, M77, M95, M97, M102)
    * - waived
      - 2 (M27, M69)
-   * - survived
-     - 5 (M68, M74, M75, M76, M87), each waiting for a check that reaches
-       it, as ``dv/mutants/README.rst`` lists
-   * - stale, nobuild, norun, time-out, pending
+   * - survived, stale, nobuild, norun, time-out, pending
      - 0
-
-Until those five checks are in, ``make mutants`` fails.
 
 The reasons of the equivalence proofs and of the waivers are in
 ``dv/mutants/exempt.tsv``.

@@ -135,7 +135,7 @@ The commands of the simulator and the synthesis and layout tools are in
 | Full node | | 381,378 cells and 114,201 um2 | `make synth` |
 | Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | lines 97.8 % (3,236 of 3,309) and branches 95.6 % (1,889 of 1,976) in total over 58 runs; 11 file figures under 90 % and 166 of 595 cover points open, each listed with its reason (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; all 14 tasks passed, 329 s on 8 cores shared with other runs | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | MUT_FIGURE | `make mutants`, `make equiv` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 proved equivalent, 2 waived (M27, M69); the equivalence proofs were each run alone, and `make equiv` was not run in full | `make mutants`, `make equiv` |
 
 ## Known issues
 
