@@ -296,6 +296,11 @@ reason. None of them makes `make test` fail.
 - `pdelay_resp_drop` with seed 5 instead of 119 fails: the reference model
   expects one TX_TAIL_DROP on B where the RTL counts none, at 90 % and at
   75 % forwarded load. The cause is not known.
+- CI takes well over the half hour the project aims at. In the last run
+  of the targets one after another on 8 cores shared with other jobs,
+  `make test` took 57 minutes, `make mutants` 21 and `make formal` 4, and
+  the coverage build of the node alone 8 to 25 minutes. The ring, QuadBox
+  and LAN runs and the full residence runs take most of it.
 - The reference model checks a paced supervision frame's lateness only
   against lower-priority frames and idle time on its port, counts the PTP
   share short by generated PTP messages, keeps its PTP counters through
