@@ -785,19 +785,16 @@ module tb_tc;
     free_q.delete();
   endtask
 
-  // A released held Sync owes a report per two-step egress port; a free without
-  // it counts report_cancel.
-  task automatic test_report_cancel();
-    frame_t   sync_f;
-    frame_t   fu_f;
-    ptp_ctx_t ctx;
-    bit       took;
-    int       cancel_before;
+  // Two-step Sync from A, held, folded with its Follow_Up and released
+  task automatic release_held_sync(input logic [15:0] seq, input handle_t handle,
+                                   output ptp_ctx_t ctx);
+    frame_t sync_f;
+    frame_t fu_f;
+    bit     took;
 
-    cancel_before = n_report_cancel;
-    sync_f = make_frame(PORT_A, PTP_SYNC, 1'b1, 16'd900);
-    send_event(sync_f, handle_t'(260), ctx, took);
-    park(ctx, make_event(handle_t'(260)));
+    sync_f = make_frame(PORT_A, PTP_SYNC, 1'b1, seq);
+    send_event(sync_f, handle, ctx, took);
+    park(ctx, make_event(handle));
     fu_f = sync_f;
     fu_f.msg = PTP_FOLLOW_UP;
     send_follow_up(fu_f);
@@ -806,6 +803,16 @@ module tb_tc;
     unpark_q.delete();
     unpark_cycle_q.delete();
     expect_samples('{expected_sample(sync_f, 1'b1, fu_f)}, "folded Sync");
+  endtask
+
+  // A released held Sync owes a report per two-step egress port; a free without
+  // it counts report_cancel.
+  task automatic test_report_cancel();
+    ptp_ctx_t ctx;
+    int       cancel_before;
+
+    cancel_before = n_report_cancel;
+    release_held_sync(16'd900, handle_t'(260), ctx);
     free_frame(handle_t'(260));
     step(6);
     check(n_report_cancel - cancel_before == 1, "report_cancel not counted");
@@ -814,24 +821,11 @@ module tb_tc;
 
   // With every owed report in, the free counts no report_cancel.
   task automatic test_report_none_owed();
-    frame_t   sync_f;
-    frame_t   fu_f;
     ptp_ctx_t ctx;
-    bit       took;
     int       cancel_before;
 
     cancel_before = n_report_cancel;
-    sync_f = make_frame(PORT_A, PTP_SYNC, 1'b1, 16'd1200);
-    send_event(sync_f, handle_t'(340), ctx, took);
-    park(ctx, make_event(handle_t'(340)));
-    fu_f = sync_f;
-    fu_f.msg = PTP_FOLLOW_UP;
-    send_follow_up(fu_f);
-    step(6);
-    check(unpark_q.size() == 1, "held Sync not released");
-    unpark_q.delete();
-    unpark_cycle_q.delete();
-    expect_samples('{expected_sample(sync_f, 1'b1, fu_f)}, "folded Sync");
+    release_held_sync(16'd1200, handle_t'(340), ctx);
     for (int q = 1; q < NUM_EGRESS; q++) begin
       report[q] = '{ctx: ctx, port: port_e'(q), two_step: 1'b1, ts: '0};
     end
