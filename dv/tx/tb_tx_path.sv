@@ -23,6 +23,7 @@ module tb_tx_path;
   bit     two_step;
   bit     toggle_enable;
   bit     short_disable;
+  bit     pulse_disable;
   bit     mii;
   int     tx_half_ps;
 
@@ -31,6 +32,7 @@ module tb_tx_path;
     two_step      = $test$plusargs("TWO_STEP");
     toggle_enable = $test$plusargs("TOGGLE");
     short_disable = $test$plusargs("SHORT_DISABLE");
+    pulse_disable = $test$plusargs("PULSE_DISABLE");
     mii           = $test$plusargs("MII");
     tx_half_ps    = mii ? 20000 : 4000;
   end
@@ -221,6 +223,8 @@ module tb_tx_path;
   egress_report_t report         [NUM_PATHS];
   logic           report_owed    [NUM_PATHS];
   logic           ring_enable = 1'b1;
+  logic           pulse_low = 1'b0;
+  logic           port_enable;
   logic     [7:0] txd;
   logic           tx_en;
   logic           tx_er;
@@ -289,7 +293,7 @@ module tb_tx_path;
       .i_word      (mac_word[RING]),
       .i_word_valid(mac_valid[RING]),
       .o_word_ready(mac_ready[RING]),
-      .i_enable    (ring_enable),
+      .i_enable    (port_enable),
       .i_speed     (mii ? SPEED_100 : SPEED_1000),
       .o_start     (start[RING]),
       .o_skip      (skip[RING]),
@@ -438,6 +442,26 @@ module tb_tx_path;
       short_low   = 1'b1;
       last_short  = cycle;
       short_disables++;
+    end
+  end
+
+  // With +PULSE_DISABLE the enable also drops for one core cycle at random times, whether
+  // or not the MAC takes a word in it. Most of these fall while the patch holds a word.
+  int pulse_disables = 0;
+
+  assign port_enable = ring_enable && !pulse_low;
+
+  initial begin
+    wait (rst_n);
+    if (pulse_disable) begin
+      forever begin
+        repeat ($urandom_range(500, 5000) * (mii ? 5 : 1)) @(posedge clk);
+        @(negedge clk);
+        pulse_low = 1'b1;
+        pulse_disables++;
+        @(negedge clk);
+        pulse_low = 1'b0;
+      end
     end
   end
 
@@ -603,7 +627,7 @@ module tb_tx_path;
   longint       last_output_cycle = 0;
   longint       last_disable_cycle = -1_000_000;
 
-  always @(posedge clk) if (!ring_enable) last_disable_cycle <= cycle;
+  always @(posedge clk) if (!port_enable) last_disable_cycle <= cycle;
 
   always @(negedge tx_clk) begin
     if (tx_en) begin
@@ -690,7 +714,7 @@ module tb_tx_path;
                  g_path[RING].u_path.u_patch.captured_r, g_path[RING].u_path.u_patch.index_r,
                  g_path[RING].u_path.u_patch.i_word_valid, g_path[RING].u_path.u_patch.i_word.sof);
         $display("ring mac: open %0d active %0d enable %0d frame_open %0d cut %0d gmii state %s level %0d",
-                 open[RING], active[RING], ring_enable, u_mac.frame_open_r, u_mac.cut_r,
+                 open[RING], active[RING], port_enable, u_mac.frame_open_r, u_mac.cut_r,
                  u_mac.u_gmii.state_r.name(), u_mac.u_gmii.i_level);
         $fatal(1, "watchdog: no frame out for %0d cycles", IDLE_LIMIT);
       end
@@ -722,9 +746,10 @@ module tb_tx_path;
       dropped[RING]++;
     end
     if (sent[LINK].size() != 0) fail("interlink frames missing at the end");
-    if (!toggle_enable && !short_disable && dropped[RING] != 0)
+    if (!toggle_enable && !short_disable && !pulse_disable && dropped[RING] != 0)
       fail("ring frames dropped with the port enabled");
     if (short_disable && short_disables == 0) fail("no short disable in mid-frame");
+    if (pulse_disable && pulse_disables == 0) fail("no one-cycle disable");
     if (underruns != 0) fail($sformatf("ring: %0d transmit underruns", underruns));
     foreach (reports[path]) begin
       foreach (reports[path][index]) begin
@@ -738,6 +763,7 @@ module tb_tx_path;
              checked[RING], dropped[RING], reported[RING], ring_err_min, ring_err_max);
     $display("interlink: %0d checked, %0d reports", checked[LINK], reported[LINK]);
     if (short_disable) $display("ring: %0d short disables in mid-frame", short_disables);
+    if (pulse_disable) $display("ring: %0d one-cycle disables at random", pulse_disables);
     foreach (wait_ready[path]) begin
       $display("path %0d: %0d cycles waiting for the entry, %0d for the egress time or values",
                path, wait_ready[path], wait_event[path]);
