@@ -51,6 +51,7 @@ module bnt_tx_mac
   logic      end_pulse;
   logic      frame_open_r;  // a frame is in the crossing without its eof
   logic      cut_r;  // dropping the rest of a frame
+  logic      close_r;  // the open frame was hit by a disable and is not closed yet
   logic      closing;
   logic      write;
   logic      take;
@@ -66,8 +67,10 @@ module bnt_tx_mac
 
   // A disable in mid-frame writes an empty bad eof word in place of the next word, so
   // the frame leaves with an inverted FCS and the sender never waits for the rest. The
-  // rest of the frame is dropped.
-  assign closing = frame_open_r && o_active && !i_enable;
+  // rest of the frame is dropped. The disable is kept until that word comes, because the
+  // patch lets the copy go unpatched in the cycle it sees the port closed, even when the
+  // enable is back before the next word.
+  assign closing = frame_open_r && o_active && (!i_enable || close_r);
   assign write = closing || (wr_open && !(cut_r && !i_word.sof));
   assign wr_word = closing ? CLOSE_WORD : i_word;
 
@@ -104,8 +107,10 @@ module bnt_tx_mac
       run_r        <= 1'b0;
       frame_open_r <= 1'b0;
       cut_r        <= 1'b0;
+      close_r      <= 1'b0;
     end else begin
-      run_r <= 1'b1;
+      run_r   <= 1'b1;
+      close_r <= closing && !take;
       if (take) begin
         if (write && !closing) begin
           frame_open_r <= !i_word.eof;
