@@ -315,6 +315,16 @@ module bnt_tx_mac
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic disabled_open_r;  // the open frame saw the port disabled in a cycle without a take
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !o_active || take) begin
+      disabled_open_r <= 1'b0;
+    end else if (frame_open_r && !i_enable) begin
+      disabled_open_r <= 1'b1;
+    end
+  end
+
   a_ready_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r && !skid_valid_r |-> o_word_ready);
   a_write_only_open :
@@ -337,6 +347,9 @@ module bnt_tx_mac
   a_lost_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     {1'b0, lost_pend_r} + {1'b0, lost_new} <= (FRAMES_W + 1)'(2 ** FRAMES_W - 1));
+  a_disable_closes_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && disabled_open_r && o_active |-> write && (wr_word == CLOSE_WORD));
   a_tx_en_needs_crossing :
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n) !tx_active |=> !o_tx_en);
 `endif
