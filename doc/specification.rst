@@ -1147,7 +1147,10 @@ the MAC drops before its start (port disabled, crossing inactive) gives no
 report and leaves unpatched. If the port is disabled after the first word
 of a copy reached the MAC, the MAC ends that frame with a bad end word, so
 it leaves with an inverted FCS and ``tx_er`` instead of running on into the
-next frame, and the copy is let go unpatched.
+next frame, and the copy is let go unpatched. This holds for a disable of
+any length. When the enable is back before the next word of the frame, the
+bad end word still takes the place of that word, because the patch has
+already let the copy go.
 
 Pulses
 ------

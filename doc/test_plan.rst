@@ -1036,6 +1036,9 @@ fails on any underrun of a ring port.
    * - ``tx_path_short_disable``, ``tx_path_short_disable_mii``
      - the enable dropped for the one core cycle in which the MAC takes a
        word in mid-frame, at 1 Gb/s and on MII
+   * - ``tx_path_mii_disable``
+     - MII, two-step, with the enable toggled and also dropped for one core
+       cycle at random times, mostly while the patch holds a word back
 
 Node
 ----
