@@ -494,6 +494,8 @@ module tb_tx_path;
     bit           mask[$];
     int           p = frame.out_offset;
     bit           sync_two_step = two_step && frame.msg_type == PTP_SYNC;
+    bit           let_go;
+    bit           two_step_wrong;
     longint unsigned cf_in;
     longint unsigned cf_out;
 
@@ -507,7 +509,12 @@ module tb_tx_path;
         fail($sformatf("path %0d frame %0d: context copy sent without a report", path, frame.id));
         return;
       end
-      if (rep.ctx != frame.desc.ctx || rep.two_step != sync_two_step) begin
+      // A copy cut by a disable before its flagField word left was let go unpatched. It
+      // reports two_step only if it had read its entry before the disable, which the wire
+      // does not show.
+      let_go = cut && got.size() <= p + PTP_OFF_FLAGS;
+      two_step_wrong = let_go ? rep.two_step && !sync_two_step : rep.two_step != sync_two_step;
+      if (rep.ctx != frame.desc.ctx || two_step_wrong) begin
         fail($sformatf("path %0d frame %0d: report ctx %0d two_step %0d, want %0d %0d", path,
                        frame.id, rep.ctx, rep.two_step, frame.desc.ctx, sync_two_step));
       end
