@@ -198,7 +198,10 @@ module tb_tx_path;
     frame.patch.hdr_offset = 6'(frame.stored_offset);
     frame.patch.base       = {$urandom, $urandom};
     frame.patch.origin     = '{sec: {16'($urandom), $urandom}, ns: $urandom_range(0, 999_999_999)};
+    // A ring word on MII takes ten times as long, so the delay is scaled with it. Else the
+    // entry is nearly always ready before word 2 reaches the patch.
     frame.ready_delay      = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 40);
+    if (path == RING && mii) frame.ready_delay *= 10;
     return frame;
   endfunction
 
@@ -381,7 +384,10 @@ module tb_tx_path;
         if (index == 0) ready_at[path][frame.desc.ctx] = cycle + frame.ready_delay;
         in_valid[path] <= 1'b0;
       end
-      if ($urandom_range(0, 7) == 0) repeat ($urandom_range(1, 300)) @(posedge clk);
+      // Some gaps let the ring path drain, so that a copy meets an entry that is not ready
+      if ($urandom_range(0, 7) == 0) begin
+        repeat ($urandom_range(1, 300) * ((path == RING && mii) ? 10 : 1)) @(posedge clk);
+      end
     end
   endtask
 
