@@ -1150,7 +1150,8 @@ it leaves with an inverted FCS and ``tx_er`` instead of running on into the
 next frame, and the copy is let go unpatched. This holds for a disable of
 any length. When the enable is back before the next word of the frame, the
 bad end word still takes the place of that word, because the patch has
-already let the copy go.
+already let the copy go. Such a copy still gives its report, with
+``two_step`` set only if it had read its entry before the disable.
 
 Pulses
 ------

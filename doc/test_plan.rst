@@ -1017,7 +1017,10 @@ Transmit path unit
 
 ``tb_tx_path`` sends random frames through one transmit path and its MAC
 against a byte model of the edit, the correctionField patch and the FCS. It
-fails on any underrun of a ring port.
+fails on any underrun of a ring port, and when a run never makes a word
+wait for its entry or for its egress time on either path. On MII the entry
+delay and the gaps between frames are ten times longer, so that the ring
+path drains now and then and a copy meets an entry that is not ready.
 
 .. list-table::
    :header-rows: 1
@@ -1039,6 +1042,11 @@ fails on any underrun of a ring port.
    * - ``tx_path_mii_disable``
      - MII, two-step, with the enable toggled and also dropped for one core
        cycle at random times, mostly while the patch holds a word back
+   * - ``tx_path_mii_s1004``, ``tx_path_mii_s1008``, ``tx_path_mii_s1010``
+     - further seeds of ``tx_path_mii``
+   * - ``tx_path_mii_disable_s1004``, ``tx_path_mii_disable_s1008``,
+       ``tx_path_mii_disable_s1015``
+     - further seeds of ``tx_path_mii_disable``
 
 Node
 ----
