@@ -225,16 +225,31 @@ package tb_env_pkg;
       longint settle;
       longint start;
       longint quiet_since;
+      longint wire_ps;
       int missing;
       wait_sent();
-      limit  = $time + longint'(timeout_us) * 1_000_000;
-      settle = longint'(settle_us) * 1_000_000;
-      start  = $time;
+      limit   = $time + longint'(timeout_us) * 1_000_000;
+      settle  = longint'(settle_us) * 1_000_000;
+      start   = $time;
+      wire_ps = start;
+      // A ring frame is seen only at its end, and a maximum frame outlasts the settle time, so a
+      // frame still on the wire counts as activity. Otherwise its prediction, when lossy, would
+      // be taken below as a tail drop before the frame is seen.
       while ($time < limit) begin
-        quiet_since = scoreboard.last_activity_ps > start ? scoreboard.last_activity_ps : start;
+        if (phy[0].out_open || phy[1].out_open) wire_ps = $time;
+        quiet_since = scoreboard.last_activity_ps > wire_ps ? scoreboard.last_activity_ps : wire_ps;
         if (scoreboard.outstanding() == 0 && $time - quiet_since >= settle) break;
         #(100_000);
       end
+
+      // no verdict while a frame leaves
+      for (int port = 0; port < 2; port++) begin
+        phy[port].wait_out_closed();
+        if (phy[port].out_open)
+          scoreboard.error(
+              $sformatf("egress %s: drain ended while a frame was on the wire", port_name(port)));
+      end
+
       for (int port = 0; port < 3; port++) begin
         for (int held = bnt_model_unmatched(port); held != 0; held = bnt_model_unmatched(port))
         scoreboard.error($sformatf("egress %s: %s", port_name(port), bnt_model_message()));

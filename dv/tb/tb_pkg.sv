@@ -588,6 +588,7 @@ package tb_pkg;
     bytes_t out_log[$];
     bit bad_log[$];  // per frame of out_log: ended with an inverted FCS and tx_er
     bit busy = 0;
+    bit out_open = 0;  // a frame from the node is on the wire
     int idle_bytes = 100;
     longint link_restore_ps = 20_000_000;
     int model_port;  // scoreboard port, -1 when this PHY has no model
@@ -769,7 +770,8 @@ package tb_pkg;
               scoreboard.error($sformatf(
                                "tx %s: inter-frame gap %0d clocks", port_name(port), gap_cycles));
           end
-          was_en = 1;
+          was_en   = 1;
+          out_open = 1;
           if (vif.tx_er === 1'b1) er_any = 1;
           if (vif.speed == 0) begin
             octets.push_back(vif.txd);
@@ -794,7 +796,8 @@ package tb_pkg;
             finish_frame(octets, er_any, er_last, sfd_ps);
             gap_cycles = 0;
           end
-          was_en = 0;
+          was_en   = 0;
+          out_open = 0;
           if (gap_cycles < 1000) gap_cycles++;
         end
       end
@@ -864,6 +867,13 @@ package tb_pkg;
 
     task automatic wait_idle();
       while (tx_queue.num() != 0 || busy) @(posedge vif.rx_clk);
+    endtask
+
+    // Waits for the frame on the wire to end, for at most two maximum frames at the port speed
+    task automatic wait_out_closed();
+      longint limit_ps;
+      limit_ps = $time + 2 * 2100 * (vif.speed == 0 ? 8_000 : (vif.speed == 1 ? 80_000 : 800_000));
+      while (out_open && $time < limit_ps) #(100_000);
     endtask
   endclass
 
