@@ -40,6 +40,12 @@ Testbench tops
   backpressure and gaps, an AXI4-Lite model, and a scoreboard fed by the
   reference model. A test is chosen with ``+TEST``.
 
+  A test phase ends with a drain. It waits until every predicted frame has
+  left and the egress ports have been quiet for a settle time (5 us unless
+  the test gives another), where a frame still on a ring port's wire
+  counts as activity. Only then are the lossy predictions still waiting
+  taken as tail drops. A drain that would end inside a frame is an error.
+
 ``tb_ring``
   A ring of four DANH nodes and, beside it, a pair of DANP nodes joined by
   PRP LANs A and B, with a monitor on every link. Grandmaster models can
@@ -1901,6 +1907,13 @@ Pdelay_Resp that leaves is checked against the model as in the other PTP
 tests. A request that is never answered must be counted by that port's
 PDELAY_DROP, each port must have left at least one request unanswered,
 and the other PTP counters must match the model.
+
+The test runs at seed 119 and at seed 5. At seed 5 the last forwarded copy
+on B waits about 2.6 us for the end of its frame on A and then takes
+10.7 us on the wire. The drain used to end after 5 us of quiet,
+inside that frame, and the model counted the copy as a tail drop that the
+node, rightly, did not count. The capture shows every forwarded frame
+leaving its egress port whole and in order.
 
 .. list-table::
    :header-rows: 1
