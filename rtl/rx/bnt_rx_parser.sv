@@ -313,26 +313,44 @@ module bnt_rx_parser
   end
 
   // ---------------------------------------------------------------------------
+  // SPEED DECODE
+  // ---------------------------------------------------------------------------
+  // A ring port changes speed only while it is disabled, so the decode is registered.
+  // The compensation follows a new speed three cycles later, far ahead of the first
+  // SFD after the port is enabled again. A frame whose SFD came in before the disable
+  // keeps the compensation of its SFD cycle, and the MAC ends it truncated.
+  logic [31:0] comp_fixed_nxt;
+  logic [31:0] comp_fixed_r;
+
+  always_comb begin
+    if (PORT == PORT_C) begin
+      comp_fixed_nxt = CAPTURE_CF;
+    end else begin
+      unique case (i_speed)
+        SPEED_100: comp_fixed_nxt = MAC_CF_100 + SYNC_CF + CAPTURE_CF;
+        SPEED_10:  comp_fixed_nxt = MAC_CF_10 + SYNC_CF + CAPTURE_CF;
+        default:   comp_fixed_nxt = MAC_CF_1000 + SYNC_CF + CAPTURE_CF;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      comp_fixed_r <= '0;
+    end else begin
+      comp_fixed_r <= comp_fixed_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // COMPENSATION AND SLEW WINDOW
   // ---------------------------------------------------------------------------
-  logic        [          31:0] comp_fixed;
   logic        [          31:0] comp_r;
   logic        [TOD_COMP_W-1:0] comp_wrap_r;
   logic        [          31:0] tod_comp_r;
   logic        [TOD_COMP_W-1:0] tod_wrap_r;
-  logic signed [  SLEW_SUM_W:0] slew_total;  // slew of the window and its fraction
-
-  always_comb begin
-    if (PORT == PORT_C) begin
-      comp_fixed = CAPTURE_CF;
-    end else begin
-      unique case (i_speed)
-        SPEED_100: comp_fixed = MAC_CF_100 + SYNC_CF + CAPTURE_CF;
-        SPEED_10:  comp_fixed = MAC_CF_10 + SYNC_CF + CAPTURE_CF;
-        default:   comp_fixed = MAC_CF_1000 + SYNC_CF + CAPTURE_CF;
-      endcase
-    end
-  end
+  logic signed [  SLEW_SUM_W:0] slew_part;  // window less its newest cycle, with the fraction
+  logic signed [SLEW_INC_W-1:0] slew_newest;  // newest cycle of the window
 
   // One second less the compensation, for a result that wraps below zero ns. Both
   // values follow quasi-static settings, so the extra register stage is harmless.
@@ -341,7 +359,7 @@ module bnt_rx_parser
       comp_r      <= '0;
       comp_wrap_r <= '0;
     end else begin
-      comp_r      <= comp_fixed + ((PORT == PORT_C) ? 32'd0 : i_rx_latency);
+      comp_r      <= comp_fixed_r + ((PORT == PORT_C) ? 32'd0 : i_rx_latency);
       comp_wrap_r <= {NS_PER_SEC[NS_W-1:0], {SUBNS_W{1'b0}}} - {14'd0, comp_r};
     end
   end
@@ -355,7 +373,8 @@ module bnt_rx_parser
     logic signed [SLEW_INC_W-1:0] slew_unused;
     /* verilator lint_on UNUSEDSIGNAL */
     assign slew_unused = i_slew_ahead;
-    assign slew_total  = '0;
+    assign slew_part   = '0;
+    assign slew_newest = '0;
   end else begin : g_slew
     typedef struct packed {
       logic [STAMP_W-1:0]           due;   // cycle in which it leaves the window
@@ -368,6 +387,7 @@ module bnt_rx_parser
     logic        [CHANGE_PTR_W-1:0] change_level;
     logic        [     STAMP_W-1:0] head_due;
     change_t                        change_next;  // head after this cycle's pop
+    logic signed [  SLEW_INC_W-1:0] change_next_slew;
     logic        [CHANGE_PTR_W-1:0] next_rd;
     logic        [CHANGE_PTR_W-1:0] stored_level;  // entries left after this cycle's pop
     logic                           change_push;
@@ -375,45 +395,61 @@ module bnt_rx_parser
     logic                           pop_r;
     logic        [     STAMP_W-1:0] head_age;  // cycles since the head change
     logic        [     STAMP_W-1:0] cycle_r;
-    logic        [    WINDOW_W-1:0] window;
-    logic        [    WEIGHT_W-1:0] weight;
+    logic        [    WINDOW_W-1:0] window_nxt;
+    logic        [    WEIGHT_W-1:0] weight_nxt;
+    speed_e                         speed_r;
+    logic        [    WINDOW_W-1:0] window_r;
+    logic        [    WEIGHT_W-1:0] weight_r;
     logic signed [  SLEW_SUM_W-1:0] weight_wide;
-    speed_e                         window_speed_r;
     logic                           change_seen;
     logic                           overflow;
     logic                           restart;
     logic signed [  SLEW_INC_W-1:0] slew_last_r;  // i_slew_ahead of the last cycle
     logic signed [  SLEW_INC_W-1:0] slew_out_r;  // i_slew_ahead of a window ago
-    logic signed [  SLEW_SUM_W-1:0] window_sum_r;
-    logic signed [  SLEW_SUM_W-1:0] edge_next_r;  // fraction of the next older cycle, one cycle on
-    logic signed [    SLEW_SUM_W:0] total_next;
-    logic signed [    SLEW_SUM_W:0] slew_total_r;
+    logic signed [  SLEW_SUM_W-1:0] held_sum_r;  // window less its newest cycle
+    logic signed [  SLEW_SUM_W-1:0] edge_r;  // slew_out_r of the last cycle times the fraction
+    logic signed [    SLEW_SUM_W:0] part_r;
 
+    // Window decode
     always_comb begin
       unique case (i_speed)
         SPEED_100: begin
-          window = WINDOW_100;
-          weight = WEIGHT_100;
+          window_nxt = WINDOW_100;
+          weight_nxt = WEIGHT_100;
         end
         SPEED_10: begin
-          window = WINDOW_10;
-          weight = WEIGHT_10;
+          window_nxt = WINDOW_10;
+          weight_nxt = WEIGHT_10;
         end
         default: begin
-          window = WINDOW_1000;
-          weight = WEIGHT_1000;
+          window_nxt = WINDOW_1000;
+          weight_nxt = WEIGHT_1000;
         end
       endcase
     end
 
-    assign weight_wide = SLEW_SUM_W'(weight);
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        speed_r  <= SPEED_1000;
+        window_r <= WINDOW_1000;
+        weight_r <= WEIGHT_1000;
+      end else begin
+        speed_r  <= i_speed;
+        window_r <= window_nxt;
+        weight_r <= weight_nxt;
+      end
+    end
+
+    // The restart cycle of a new speed still sees the old window and weight, but it
+    // pushes nothing and clears every sum, so neither is used.
+    assign weight_wide = SLEW_SUM_W'(weight_r);
     assign change_seen = i_slew_ahead != slew_last_r;
     assign overflow = change_seen && change_level == CHANGE_PTR_W'(CHANGE_DEPTH) && !pop_r;
-    assign restart = i_speed != window_speed_r || overflow;
+    assign restart = i_speed != speed_r || overflow;
     assign change_level = change_wr_r - change_rd_r;
     assign head_due = change_mem_r[change_rd_r[CHANGE_PTR_W-2:0]].due;
     assign change_push = change_seen && !restart;
-    assign head_age = cycle_r - (head_due - STAMP_W'(window));
+    assign head_age = cycle_r - (head_due - STAMP_W'(window_r));
 
     // The pop and the leaving slew are registered a cycle ahead from the head that
     // follows this cycle's pop. A change pushed in this cycle cannot be due in the next,
@@ -422,57 +458,56 @@ module bnt_rx_parser
     assign next_rd = change_rd_r + CHANGE_PTR_W'(pop_r);
     assign stored_level = change_level - CHANGE_PTR_W'(pop_r);
     assign change_next = change_mem_r[next_rd[CHANGE_PTR_W-2:0]];
+    assign change_next_slew = change_next.slew;
     assign pop_next = stored_level != '0 && change_next.due == cycle_r + 1'b1;
-
-    // The total is registered from the next window sum, so the time of day still takes
-    // the slew of the SFD cycle.
-    assign total_next = (SLEW_SUM_W + 1)'(window_sum_r) + (SLEW_SUM_W + 1)'(i_slew_ahead)
-        - (SLEW_SUM_W + 1)'(slew_out_r) + (SLEW_SUM_W + 1)'(edge_next_r);
 
     always_ff @(posedge i_clk) begin
       if (change_push) begin
         change_mem_r[change_wr_r[CHANGE_PTR_W-2:0]] <= '{
-            due: cycle_r + STAMP_W'(window),
+            due: cycle_r + STAMP_W'(window_r),
             slew: i_slew_ahead
         };
       end
     end
 
+    // The newest cycle of the window is added in the compensation stage, so that no sum
+    // starts from the port.
+    //
     // A new speed starts an empty window. So does a change that finds the store full,
     // because the replay would lose step with the slew for good without it.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || restart) begin
-        change_wr_r  <= '0;
-        change_rd_r  <= '0;
-        pop_r        <= 1'b0;
-        slew_last_r  <= '0;
-        slew_out_r   <= '0;
-        window_sum_r <= '0;
-        edge_next_r  <= '0;
-        slew_total_r <= '0;
+        change_wr_r <= '0;
+        change_rd_r <= '0;
+        pop_r       <= 1'b0;
+        slew_last_r <= '0;
+        slew_out_r  <= '0;
+        held_sum_r  <= '0;
+        edge_r      <= '0;
+        part_r      <= '0;
       end else begin
-        change_wr_r  <= change_wr_r + CHANGE_PTR_W'(change_push);
-        change_rd_r  <= next_rd;
-        pop_r        <= pop_next;
-        slew_last_r  <= i_slew_ahead;
-        slew_out_r   <= pop_next ? change_next.slew : slew_out_r;
-        window_sum_r <= window_sum_r + SLEW_SUM_W'(i_slew_ahead) - SLEW_SUM_W'(slew_out_r);
-        edge_next_r  <= (SLEW_SUM_W'(slew_out_r) * weight_wide) >>> WEIGHT_W;
-        slew_total_r <= total_next;
+        change_wr_r <= change_wr_r + CHANGE_PTR_W'(change_push);
+        change_rd_r <= next_rd;
+        pop_r       <= pop_next;
+        slew_last_r <= i_slew_ahead;
+        slew_out_r  <= pop_next ? change_next_slew : slew_out_r;
+        held_sum_r  <= held_sum_r + SLEW_SUM_W'(slew_last_r) - SLEW_SUM_W'(slew_out_r);
+        edge_r      <= (SLEW_SUM_W'(slew_out_r) * weight_wide) >>> WEIGHT_W;
+        part_r      <= (SLEW_SUM_W + 1)'(held_sum_r) + (SLEW_SUM_W + 1)'(slew_last_r)
+            - (SLEW_SUM_W + 1)'(slew_out_r) + (SLEW_SUM_W + 1)'(edge_r);
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        cycle_r        <= '0;
-        window_speed_r <= SPEED_1000;
+        cycle_r <= '0;
       end else begin
-        cycle_r        <= cycle_r + 1'b1;
-        window_speed_r <= i_speed;
+        cycle_r <= cycle_r + 1'b1;
       end
     end
 
-    assign slew_total = slew_total_r;
+    assign slew_part   = part_r;
+    assign slew_newest = slew_last_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -480,8 +515,8 @@ module bnt_rx_parser
       tod_comp_r <= '0;
       tod_wrap_r <= '0;
     end else begin
-      tod_comp_r <= comp_r + 32'(slew_total);
-      tod_wrap_r <= comp_wrap_r - TOD_COMP_W'(slew_total);
+      tod_comp_r <= comp_r + 32'(slew_part) + 32'(slew_newest);
+      tod_wrap_r <= comp_wrap_r - TOD_COMP_W'(slew_part) - TOD_COMP_W'(slew_newest);
     end
   end
 
@@ -975,8 +1010,8 @@ module bnt_rx_parser
   if (PORT != PORT_C) begin : g_slew_checks
     a_change_in_window :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_slew.change_level != '0 && i_speed == g_slew.window_speed_r
-      |-> g_slew.head_age <= STAMP_W'(g_slew.window));
+      g_slew.change_level != '0 && i_speed == g_slew.speed_r
+      |-> g_slew.head_age <= STAMP_W'(g_slew.window_r));
 
     // Reference sum of the window over a plain history of every cycle
     localparam int HISTORY = 512;
@@ -987,8 +1022,8 @@ module bnt_rx_parser
     logic [WINDOW_W:0] settled_r;  // cycles summed since reset or a new speed
     logic signed [SLEW_INC_W-1:0] history_out;
 
-    assign history_out = (settled_r >= (WINDOW_W + 1)'(g_slew.window))
-        ? history_r[history_at_r - HISTORY_W'(g_slew.window)] : '0;
+    assign history_out = (settled_r >= (WINDOW_W + 1)'(g_slew.window_r))
+        ? history_r[history_at_r - HISTORY_W'(g_slew.window_r)] : '0;
 
     always_ff @(posedge i_clk) begin
       history_r[history_at_r] <= i_slew_ahead;
@@ -1004,13 +1039,14 @@ module bnt_rx_parser
     end
 
     a_window_sum :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) g_slew.window_sum_r == history_sum_r);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_slew.held_sum_r + SLEW_SUM_W'(g_slew.slew_last_r) == history_sum_r);
 
     a_pop_ahead :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       g_slew.pop_r == (g_slew.change_level != '0 && g_slew.cycle_r == g_slew.head_due));
 
-    // Total against the registered sum and the fraction of the cycle before the leaving one
+    // Total against the window sum and the fraction of the cycle before the leaving one
     logic signed [SLEW_INC_W-1:0] out_check_r;
     logic signed [SLEW_SUM_W-1:0] edge_check_r;
 
@@ -1026,8 +1062,8 @@ module bnt_rx_parser
 
     a_slew_total :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_slew.slew_total_r
-      == (SLEW_SUM_W + 1)'(g_slew.window_sum_r) + (SLEW_SUM_W + 1)'(edge_check_r));
+      slew_part + (SLEW_SUM_W + 1)'(slew_newest)
+      == (SLEW_SUM_W + 1)'(history_sum_r) + (SLEW_SUM_W + 1)'(edge_check_r));
   end
 `endif
 
