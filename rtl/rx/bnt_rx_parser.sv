@@ -396,35 +396,28 @@ module bnt_rx_parser
     logic        [     STAMP_W-1:0] head_age;  // cycles since the head change
     logic        [     STAMP_W-1:0] cycle_r;
     logic        [    WINDOW_W-1:0] window_nxt;
-    logic        [    WEIGHT_W-1:0] weight_nxt;
     speed_e                         speed_r;
     logic        [    WINDOW_W-1:0] window_r;
-    logic        [    WEIGHT_W-1:0] weight_r;
-    logic signed [  SLEW_SUM_W-1:0] weight_wide;
     logic                           change_seen;
     logic                           overflow;
     logic                           restart;
     logic signed [  SLEW_INC_W-1:0] slew_last_r;  // i_slew_ahead of the last cycle
     logic signed [  SLEW_INC_W-1:0] slew_out_r;  // i_slew_ahead of a window ago
     logic signed [  SLEW_SUM_W-1:0] held_sum_r;  // window less its newest cycle
-    logic signed [  SLEW_SUM_W-1:0] edge_r;  // slew_out_r of the last cycle times the fraction
+    logic signed [  SLEW_SUM_W-1:0] weighted_1000;
+    logic signed [  SLEW_SUM_W-1:0] weighted_100;
+    logic signed [  SLEW_SUM_W-1:0] weighted_10;
+    logic signed [  SLEW_SUM_W-1:0] weighted_next;
+    logic signed [  SLEW_SUM_W-1:0] edge_r;  // slew_out_r times the fraction
+    logic signed [    SLEW_SUM_W:0] part_nxt;
     logic signed [    SLEW_SUM_W:0] part_r;
 
     // Window decode
     always_comb begin
       unique case (i_speed)
-        SPEED_100: begin
-          window_nxt = WINDOW_100;
-          weight_nxt = WEIGHT_100;
-        end
-        SPEED_10: begin
-          window_nxt = WINDOW_10;
-          weight_nxt = WEIGHT_10;
-        end
-        default: begin
-          window_nxt = WINDOW_1000;
-          weight_nxt = WEIGHT_1000;
-        end
+        SPEED_100: window_nxt = WINDOW_100;
+        SPEED_10:  window_nxt = WINDOW_10;
+        default:   window_nxt = WINDOW_1000;
       endcase
     end
 
@@ -432,17 +425,14 @@ module bnt_rx_parser
       if (!i_rst_n) begin
         speed_r  <= SPEED_1000;
         window_r <= WINDOW_1000;
-        weight_r <= WEIGHT_1000;
       end else begin
         speed_r  <= i_speed;
         window_r <= window_nxt;
-        weight_r <= weight_nxt;
       end
     end
 
-    // The restart cycle of a new speed still sees the old window and weight, but it
+    // The restart cycle of a new speed still sees the old window and speed, but it
     // pushes nothing and clears every sum, so neither is used.
-    assign weight_wide = SLEW_SUM_W'(weight_r);
     assign change_seen = i_slew_ahead != slew_last_r;
     assign overflow = change_seen && change_level == CHANGE_PTR_W'(CHANGE_DEPTH) && !pop_r;
     assign restart = i_speed != speed_r || overflow;
@@ -461,6 +451,26 @@ module bnt_rx_parser
     assign change_next_slew = change_next.slew;
     assign pop_next = stored_level != '0 && change_next.due == cycle_r + 1'b1;
 
+    // The leaving slew is weighted as it is read, a cycle before it leaves, so that the
+    // multiply ends in a register of its own. Each weight is a constant, and the speed
+    // only picks one of the three products.
+    assign weighted_1000 = (SLEW_SUM_W'(change_next_slew) * signed'(SLEW_SUM_W'(WEIGHT_1000)))
+        >>> WEIGHT_W;
+    assign weighted_100 = (SLEW_SUM_W'(change_next_slew) * signed'(SLEW_SUM_W'(WEIGHT_100)))
+        >>> WEIGHT_W;
+    assign weighted_10 = (SLEW_SUM_W'(change_next_slew) * signed'(SLEW_SUM_W'(WEIGHT_10)))
+        >>> WEIGHT_W;
+
+    always_comb begin
+      unique case (speed_r)
+        SPEED_100: weighted_next = weighted_100;
+        SPEED_10:  weighted_next = weighted_10;
+        default:   weighted_next = weighted_1000;
+      endcase
+    end
+    assign part_nxt = (SLEW_SUM_W + 1)'(held_sum_r) + (SLEW_SUM_W + 1)'(slew_last_r)
+        - (SLEW_SUM_W + 1)'(slew_out_r) + (SLEW_SUM_W + 1)'(edge_r);
+
     always_ff @(posedge i_clk) begin
       if (change_push) begin
         change_mem_r[change_wr_r[CHANGE_PTR_W-2:0]] <= '{
@@ -470,8 +480,11 @@ module bnt_rx_parser
       end
     end
 
-    // The newest cycle of the window is added in the compensation stage, so that no sum
-    // starts from the port.
+    // The window of cycle t holds i_slew_ahead of cycles t-W to t-1, which is the slew
+    // of the last W increments of i_now two cycles on. The partial cycle at the SFD is
+    // the increment just before them, so the fraction weights the slew that left the
+    // window in the last cycle. The newest cycle is added in the compensation stage, so
+    // that no sum starts from the port.
     //
     // A new speed starts an empty window. So does a change that finds the store full,
     // because the replay would lose step with the slew for good without it.
@@ -492,9 +505,8 @@ module bnt_rx_parser
         slew_last_r <= i_slew_ahead;
         slew_out_r  <= pop_next ? change_next_slew : slew_out_r;
         held_sum_r  <= held_sum_r + SLEW_SUM_W'(slew_last_r) - SLEW_SUM_W'(slew_out_r);
-        edge_r      <= (SLEW_SUM_W'(slew_out_r) * weight_wide) >>> WEIGHT_W;
-        part_r      <= (SLEW_SUM_W + 1)'(held_sum_r) + (SLEW_SUM_W + 1)'(slew_last_r)
-            - (SLEW_SUM_W + 1)'(slew_out_r) + (SLEW_SUM_W + 1)'(edge_r);
+        edge_r      <= pop_next ? weighted_next : edge_r;
+        part_r      <= part_nxt;
       end
     end
 
@@ -1021,9 +1033,21 @@ module bnt_rx_parser
     logic signed [SLEW_SUM_W-1:0] history_sum_r;
     logic [WINDOW_W:0] settled_r;  // cycles summed since reset or a new speed
     logic signed [SLEW_INC_W-1:0] history_out;
+    logic signed [SLEW_INC_W-1:0] history_partial;  // the cycle just before the window
+    logic signed [SLEW_SUM_W-1:0] weight_wide;
+
+    always_comb begin
+      unique case (g_slew.speed_r)
+        SPEED_100: weight_wide = SLEW_SUM_W'(WEIGHT_100);
+        SPEED_10:  weight_wide = SLEW_SUM_W'(WEIGHT_10);
+        default:   weight_wide = SLEW_SUM_W'(WEIGHT_1000);
+      endcase
+    end
 
     assign history_out = (settled_r >= (WINDOW_W + 1)'(g_slew.window_r))
         ? history_r[history_at_r - HISTORY_W'(g_slew.window_r)] : '0;
+    assign history_partial = (settled_r > (WINDOW_W + 1)'(g_slew.window_r))
+        ? history_r[history_at_r - HISTORY_W'(g_slew.window_r) - 1'b1] : '0;
 
     always_ff @(posedge i_clk) begin
       history_r[history_at_r] <= i_slew_ahead;
@@ -1046,24 +1070,17 @@ module bnt_rx_parser
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       g_slew.pop_r == (g_slew.change_level != '0 && g_slew.cycle_r == g_slew.head_due));
 
-    // Total against the window sum and the fraction of the cycle before the leaving one
-    logic signed [SLEW_INC_W-1:0] out_check_r;
-    logic signed [SLEW_SUM_W-1:0] edge_check_r;
+    a_edge_weighted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_slew.edge_r == (SLEW_SUM_W'(g_slew.slew_out_r) * weight_wide) >>> WEIGHT_W);
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || g_slew.restart) begin
-        out_check_r  <= '0;
-        edge_check_r <= '0;
-      end else begin
-        out_check_r  <= g_slew.slew_out_r;
-        edge_check_r <= (SLEW_SUM_W'(out_check_r) * g_slew.weight_wide) >>> WEIGHT_W;
-      end
-    end
-
+    // The total that meets i_now in the next cycle: the window and, weighted, the
+    // increment of i_now just before it, in which the SFD instant lies on average
     a_slew_total :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       slew_part + (SLEW_SUM_W + 1)'(slew_newest)
-      == (SLEW_SUM_W + 1)'(history_sum_r) + (SLEW_SUM_W + 1)'(edge_check_r));
+      == (SLEW_SUM_W + 1)'(history_sum_r)
+         + (SLEW_SUM_W + 1)'((SLEW_SUM_W'(history_partial) * weight_wide) >>> WEIGHT_W));
   end
 `endif
 
