@@ -910,6 +910,22 @@ module bnt_node
       {o_m_axis_tdata, o_m_axis_tkeep, o_m_axis_tlast, o_m_axis_tuser}
   ));
 
+  // The parsers register their speed decode, so a ring port changes speed only while
+  // it is disabled
+  speed_e [NUM_RING-1:0] speed_last;
+  logic   [NUM_RING-1:0] enabled_last;
+
+  always_ff @(posedge i_clk) begin
+    speed_last   <= port_speed[NUM_RING-1:0];
+    enabled_last <= cfg.port_en[NUM_RING-1:0];
+  end
+
+  for (genvar port = 0; port < NUM_RING; port++) begin : g_speed_checks
+    a_speed_while_disabled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      port_speed[port] != speed_last[port] |-> !cfg.port_en[port] && !enabled_last[port]);
+  end
+
 `endif
 
 endmodule
