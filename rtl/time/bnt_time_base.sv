@@ -398,31 +398,48 @@ module bnt_time_base
   // ---------------------------------------------------------------------------
   // RESIDENCE COUNTER
   // ---------------------------------------------------------------------------
-  logic [ RES_LO_W-1:0] res_lo_r;
-  logic [RES_LO_W-17:0] res_lo_d_r;
-  logic [RES_LO_W-17:0] res_lo_dd_r;
-  logic [   RES_LO_W:0] res_lo_sum;
-  logic                 res_carry_r;
-  logic [ RES_HI_W-1:0] res_hi_r;
-  logic [ RES_HI_W-1:0] res_hi_d_r;
+  // The low part is added in two halves with a registered carry between them, so the
+  // upper half takes its share of the increment a cycle late and the high part a cycle
+  // after that.
+  localparam int RES_A_W = 20;
+  localparam int RES_B_W = RES_LO_W - RES_A_W;
 
-  assign res_lo_sum = {1'b0, res_lo_r} + (RES_LO_W + 1)'(res_inc_r);
+  logic [ RES_A_W-1:0] res_a_r;
+  logic [   RES_A_W:0] res_a_sum;
+  logic                res_a_carry_r;
+  logic [RES_A_W-17:0] res_a_d_r;
+  logic [RES_A_W-17:0] res_a_dd_r;
+  logic [ RES_B_W-1:0] res_inc_b_r;  // upper share of the increment, a cycle late
+  logic [ RES_B_W-1:0] res_b_r;
+  logic [   RES_B_W:0] res_b_sum;
+  logic [ RES_B_W-1:0] res_b_d_r;
+  logic                res_carry_r;
+  logic [RES_HI_W-1:0] res_hi_r;
+
+  assign res_a_sum = {1'b0, res_a_r} + {1'b0, res_inc_r[RES_A_W-1:0]};
+  assign res_b_sum = {1'b0, res_b_r} + {1'b0, res_inc_b_r} + (RES_B_W + 1)'(res_a_carry_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      res_lo_r    <= '0;
-      res_carry_r <= 1'b0;
-      res_lo_d_r  <= '0;
-      res_lo_dd_r <= '0;
-      res_hi_r    <= '0;
-      res_hi_d_r  <= '0;
+      res_a_r       <= '0;
+      res_a_carry_r <= 1'b0;
+      res_a_d_r     <= '0;
+      res_a_dd_r    <= '0;
+      res_inc_b_r   <= '0;
+      res_b_r       <= '0;
+      res_carry_r   <= 1'b0;
+      res_b_d_r     <= '0;
+      res_hi_r      <= '0;
     end else begin
-      res_lo_r    <= res_lo_sum[RES_LO_W-1:0];
-      res_carry_r <= res_lo_sum[RES_LO_W];
-      res_lo_d_r  <= res_lo_r[RES_LO_W-1:16];
-      res_lo_dd_r <= res_lo_d_r;
-      res_hi_r    <= res_hi_r + RES_HI_W'(res_carry_r);
-      res_hi_d_r  <= res_hi_r;
+      res_a_r       <= res_a_sum[RES_A_W-1:0];
+      res_a_carry_r <= res_a_sum[RES_A_W];
+      res_a_d_r     <= res_a_r[RES_A_W-1:16];
+      res_a_dd_r    <= res_a_d_r;
+      res_inc_b_r   <= RES_B_W'(res_inc_r[INC_W-1:RES_A_W]);
+      res_b_r       <= res_b_sum[RES_B_W-1:0];
+      res_carry_r   <= res_b_sum[RES_B_W];
+      res_b_d_r     <= res_b_r;
+      res_hi_r      <= res_hi_r + RES_HI_W'(res_carry_r);
     end
   end
 
@@ -463,13 +480,13 @@ module bnt_time_base
   // ---------------------------------------------------------------------------
   // OUTPUT
   // ---------------------------------------------------------------------------
-  assign o_now.rtime      = {res_hi_d_r, res_lo_dd_r};
+  assign o_now.rtime      = {res_hi_r, res_b_d_r, res_a_dd_r};
   assign o_now.tod.sec    = sec_r;
   assign o_now.tod.ns     = ns_d_r;
   assign o_now.tod.subns  = frac_dd_r;
   assign o_now.epoch      = epoch_r;
 
-  assign o_next.rtime     = {res_hi_r, res_lo_d_r};
+  assign o_next.rtime     = {res_hi_r + RES_HI_W'(res_carry_r), res_b_r, res_a_d_r};
   assign o_next.tod.sec   = sec_nxt;
   assign o_next.tod.ns    = ns_r;
   assign o_next.tod.subns = frac_d_r;
@@ -496,6 +513,26 @@ module bnt_time_base
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inject |-> (inject_r == '0));
   a_step_changes_epoch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_pipe_r[0] |-> epoch_pipe_r[0]);
+  // Residence counter against one plain add, delayed as the visible value is
+  logic [  RES_W-1:0] res_check_r;
+  logic [RTIME_W-1:0] res_check_d_r;
+  logic [RTIME_W-1:0] res_check_dd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_check_r    <= '0;
+      res_check_d_r  <= '0;
+      res_check_dd_r <= '0;
+    end else begin
+      res_check_r    <= res_check_r + RES_W'(res_inc_r);
+      res_check_d_r  <= res_check_r[RES_W-1:16];
+      res_check_dd_r <= res_check_d_r;
+    end
+  end
+
+  a_rtime_split :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_now.rtime == res_check_dd_r && o_next.rtime == res_check_d_r);
   a_one_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (inject_r[0] || inject_r[1]) |-> !(adj_wrap_r && ns_wrap_r));
