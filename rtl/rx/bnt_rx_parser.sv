@@ -71,6 +71,8 @@ module bnt_rx_parser
   localparam logic [WEIGHT_W-1:0] WEIGHT_10 = 8'd179;
   localparam int SLEW_SUM_W = SLEW_INC_W + WINDOW_W + 1;
   localparam int TOD_COMP_W = NS_W + SUBNS_W;
+  localparam logic [TOD_COMP_W-1:0] SECOND_CF = {NS_PER_SEC[NS_W-1:0], {SUBNS_W{1'b0}}};
+  localparam int WRAP_LOW_W = 34;  // low 32 bits and a signed carry into the high part
   localparam int CHANGE_DEPTH = 8;  // slew changes held for the window
   localparam int CHANGE_PTR_W = $clog2(CHANGE_DEPTH) + 1;
   localparam int STAMP_W = WINDOW_W + 1;
@@ -346,7 +348,9 @@ module bnt_rx_parser
   // COMPENSATION AND SLEW WINDOW
   // ---------------------------------------------------------------------------
   logic        [          31:0] comp_r;
-  logic        [TOD_COMP_W-1:0] comp_wrap_r;
+  logic signed [WRAP_LOW_W-1:0] wrap_base_r;  // low part of one second less comp_r
+  logic signed [WRAP_LOW_W-1:0] wrap_low;
+  logic signed [           1:0] wrap_carry;
   logic        [          31:0] tod_comp_r;
   logic        [TOD_COMP_W-1:0] tod_wrap_r;
   logic signed [  SLEW_SUM_W:0] slew_part;  // window less its newest cycle, with the fraction
@@ -357,10 +361,10 @@ module bnt_rx_parser
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       comp_r      <= '0;
-      comp_wrap_r <= '0;
+      wrap_base_r <= WRAP_LOW_W'(SECOND_CF[31:0]);
     end else begin
       comp_r      <= comp_fixed_r + ((PORT == PORT_C) ? 32'd0 : i_rx_latency);
-      comp_wrap_r <= {NS_PER_SEC[NS_W-1:0], {SUBNS_W{1'b0}}} - {14'd0, comp_r};
+      wrap_base_r <= WRAP_LOW_W'(SECOND_CF[31:0]) - WRAP_LOW_W'(comp_r);
     end
   end
 
@@ -522,13 +526,21 @@ module bnt_rx_parser
     assign slew_newest = slew_last_r;
   end
 
+  // The wrap value is summed over its low 32 bits only. Their signed carry, -2 to +1,
+  // then moves the constant high part of one second, so no carry runs over all of it.
+  assign wrap_low   = wrap_base_r - WRAP_LOW_W'(slew_part) - WRAP_LOW_W'(slew_newest);
+  assign wrap_carry = wrap_low[WRAP_LOW_W-1:32];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tod_comp_r <= '0;
       tod_wrap_r <= '0;
     end else begin
       tod_comp_r <= comp_r + 32'(slew_part) + 32'(slew_newest);
-      tod_wrap_r <= comp_wrap_r - TOD_COMP_W'(slew_part) - TOD_COMP_W'(slew_newest);
+      tod_wrap_r <= {
+        SECOND_CF[TOD_COMP_W-1:32] + {{(TOD_COMP_W - 34) {wrap_carry[1]}}, wrap_carry},
+        wrap_low[31:0]
+      };
     end
   end
 
@@ -1018,6 +1030,23 @@ module bnt_rx_parser
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_ev.rx_wrong_lan && !o_ev.rx_own_drop && !o_ev.rx_adm_drop && !o_ev.tx_frames
     && !o_ev.tx_underrun && !o_ev.tx_tail_drop && !o_ev.tx_bad);
+
+  // Wrap value against one subtraction over all its bits
+  logic [TOD_COMP_W-1:0] comp_wrap_check_r;
+  logic [TOD_COMP_W-1:0] tod_wrap_check_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      comp_wrap_check_r <= SECOND_CF;
+      tod_wrap_check_r  <= '0;
+    end else begin
+      comp_wrap_check_r <= SECOND_CF - TOD_COMP_W'(comp_r);
+      tod_wrap_check_r  <= comp_wrap_check_r - TOD_COMP_W'(slew_part) - TOD_COMP_W'(slew_newest);
+    end
+  end
+
+  a_wrap_value :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tod_wrap_r == tod_wrap_check_r);
 
   if (PORT != PORT_C) begin : g_slew_checks
     a_change_in_window :
