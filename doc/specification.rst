@@ -1057,7 +1057,11 @@ during a slew one more, so any two slews that start within the window are
 taken off exactly. A ninth change empties the port's window and starts it
 again, so for one window length (up to 0.8 us at 10 Mb/s) the timestamps of
 that port leave out the slew from before the restart. A speed change
-empties the window in the same way. A step in the window is not taken
+empties the window in the same way. The parser registers the port speed, so
+its compensation follows a new speed four core cycles later. A frame whose
+SFD came in before the change keeps the compensation of its SFD cycle, and
+because the speed changes only while the port is disabled, such a frame is
+truncated if it is still arriving. A step in the window is not taken
 off. The timestamp then gives the SFD instant in the time of day after the
 step, with the new epoch.
 

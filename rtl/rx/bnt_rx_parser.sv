@@ -318,9 +318,10 @@ module bnt_rx_parser
   // SPEED DECODE
   // ---------------------------------------------------------------------------
   // A ring port changes speed only while it is disabled, so the decode is registered.
-  // The compensation follows a new speed three cycles later, far ahead of the first
-  // SFD after the port is enabled again. A frame whose SFD came in before the disable
-  // keeps the compensation of its SFD cycle, and the MAC ends it truncated.
+  // The compensation follows a new speed four cycles later, far ahead of the first
+  // SFD after the port is enabled again. A frame whose SFD came in before the change
+  // keeps the compensation of its SFD cycle, and the MAC truncates it if it is still
+  // arriving when the disable reaches the receive clock.
   logic [31:0] comp_fixed_nxt;
   logic [31:0] comp_fixed_r;
 
