@@ -869,8 +869,8 @@ last run of each and what was not run.
      - Last run
    * - ``make synth``
      - the whole node at the slow corner, 384 MHz
-     - missed by 1.4 ps on ``core_clk``, from the receive parser's slew
-       window into its slew total (381,378 cells, 114,201 um2)
+     - met, worst +8 ps on ``core_clk``, from the interlink transmit path's
+       patch report into the context table (380,925 cells, 114,160 um2)
    * - ``make pnr``
      - every unit of ``bnt_node`` laid out from its own file list, one
        config and the node's SDC, checked at both corners, and each routed
