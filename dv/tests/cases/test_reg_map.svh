@@ -1875,6 +1875,30 @@ class test_reg_map extends tb_test;
     clear_irq();
   endtask
 
+  // Ten two-step Syncs from one ring port with no Follow_Up. Eight take the free held slots,
+  // two find them busy, and the eight time out.
+  task automatic held_syncs(int port, bit [15:0] first_seq);
+    string what = $sformatf("ten two-step Syncs on %s without Follow_Ups", port == 0 ? "A" : "B");
+    bit [31:0] start[4];
+    bit [31:0] finish[4];
+    int counters[4] = '{0, 2, 4, 5};
+    string names[4] = '{"SYNC_HELD", "FU_TIMEOUT", "CTX_FULL", "HELD_FULL"};
+    int expected[4] = '{8, 8, 0, 2};
+
+    foreach (counters[k]) rd('h2D0 + 4 * counters[k], start[k]);
+    for (int n = 0; n < 10; n++) ptp_frame(port, MSG_SYNC, 1, first_seq + 16'(n));
+    idle(30_000);
+    foreach (counters[k]) begin
+      rd('h2D0 + 4 * counters[k], finish[k]);
+      $display("%t %s: %s +%0d", $time, what, names[k], finish[k] - start[k]);
+      expect_true(finish[k] - start[k] == expected[k], $sformatf(
+                  "%s: %s +%0d, expected +%0d", what, names[k], finish[k] - start[k],
+                  expected[k]));
+    end
+    expect_irq_group('{9, 7}, what);
+    clear_irq();
+  endtask
+
   task automatic raise_ptp_irqs();
     virtual tb_clock_if vif = tb_clock_probes::find("tb_node");
     tb_clock_history history = new(vif);
@@ -1931,22 +1955,15 @@ class test_reg_map extends tb_test;
     expect_irq(5, "receive resets of A around the SFD of a frame");
     clear_irq();
 
-    // FU_TIMEOUT and PTP_DROP: ten two-step Syncs on B without Follow_Ups fill the eight held
-    // slots. B, because A has just been reset many times.
+    // FU_TIMEOUT and PTP_DROP: ten two-step Syncs without Follow_Ups fill the eight held slots,
+    // first on A straight after its receive resets, then on B
     set_mode(MODE_DANP);
     clear_irq();
     write_full(addr_of("CLOCK_ID_LO"), 32'hFEAA_0001);
     write_full(addr_of("CLOCK_ID_HI"), 32'h0200_00FF);
     write_full(addr_of("FU_TIMEOUT"), 20);
-    for (int n = 0; n < 10; n++) ptp_frame(1, MSG_SYNC, 1, 16'(100 + n));
-    idle(30_000);
-    rd(addr_of("SYNC_HELD"), value);
-    $display("%t SYNC_HELD %0d after ten two-step Syncs", $time, value);
-    rd('h2D0 + 4 * 2, value);
-    expect_true(value != 0, "held Syncs without Follow_Ups: the FU_TIMEOUT counter reads 0");
-    expect_count("HELD_FULL", "a ninth and tenth held Sync with eight slots busy");
-    expect_irq_group('{9, 7}, "ten two-step Syncs without Follow_Ups");
-    clear_irq();
+    held_syncs(0, 100);
+    held_syncs(1, 200);
 
     // PDELAY_LOST: peer delay on A with nobody answering
     write_full(addr_of("PDELAY_TIMEOUT"), 10);
