@@ -494,13 +494,26 @@ module bnt_rx_parser
   logic      [TS_PTR_W-1:0] ts_level;
   logic      [  FNUM_W-1:0] sfd_count_r;
   logic                     ts_push;
+  logic                     ts_evict;  // a full queue gives up its oldest entry
   logic      [TS_PTR_W-1:0] ts_pop_count;
   logic                     pair_found;
   logic                     pair_head;
   logic      [TS_PTR_W-1:0] pair_index;
 
   assign ts_level = ts_wr_r - ts_rd_r;
-  assign ts_push  = i_sfd && ts_level < TS_PTR_W'(TS_DEPTH);
+
+  // On a ring port a frame's first word comes before the next SFD, so a new SFD that finds
+  // the queue full can only meet entries of frames that a receive reset cut before their
+  // first word, and it replaces the oldest. Dropping the new SFD would let the 4-bit count
+  // run more than 8 past those entries, which then read as newer than every later frame.
+  // The interlink can hold several frames between first beat and first word.
+  if (PORT == PORT_C) begin : g_keep_oldest
+    assign ts_push  = i_sfd && ts_level < TS_PTR_W'(TS_DEPTH);
+    assign ts_evict = 1'b0;
+  end else begin : g_evict_oldest
+    assign ts_push = i_sfd;
+    assign ts_evict = i_sfd && ts_level == TS_PTR_W'(TS_DEPTH) && !(sof_fire && ts_pop_count != '0);
+  end
 
   // Drop entries older than the frame, take the matching one, keep newer ones
   always_comb begin
@@ -548,7 +561,7 @@ module bnt_rx_parser
     end else begin
       sfd_count_r <= sfd_count_r + FNUM_W'(i_sfd);
       ts_wr_r     <= ts_wr_r + TS_PTR_W'(ts_push);
-      ts_rd_r     <= ts_rd_r + (sof_fire ? ts_pop_count : '0);
+      ts_rd_r     <= ts_rd_r + (sof_fire ? ts_pop_count : '0) + TS_PTR_W'(ts_evict);
     end
   end
 
@@ -942,6 +955,11 @@ module bnt_rx_parser
     sof_fire |-> !end1_valid_r && (!end2_valid_r || eof_emit));
   a_ts_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ts_level <= TS_PTR_W'(TS_DEPTH));
+  // An SFD entry left behind at a ring frame's first word would stand for a later frame
+  if (PORT != PORT_C) begin : g_ring_pairing
+    a_pair_takes_all :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sof_fire |-> ts_pop_count == ts_level);
+  end
   a_ts_ready_for_hdr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (decide || decide_runt) |-> !raw_valid_r && !mid_valid_r);
