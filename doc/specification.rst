@@ -205,6 +205,14 @@ Frame life
    marks the timestamp invalid, counts RX_TS_MISMATCH and resynchronizes
    the pairing. On the interlink, the first beat of a frame plays the part
    of the SFD.
+
+   A ring port keeps up to four SFD events waiting for their first words.
+   A receive reset can cut a frame after its SFD event and before its first
+   word, and that event then waits for a word that never comes. A new event
+   that finds the queue full replaces the oldest, so every such event is
+   older than the next frame and is dropped at its first word. That frame
+   carries no timestamp and counts RX_TS_MISMATCH, and the frames after it
+   are paired again.
 2. The core captures the time base on the synchronized SFD event and
    removes the mean synchronizer delay and the receive PHY latency of the
    port. The result is the ingress timestamp of the frame at its reference

@@ -1277,10 +1277,14 @@ Node
      - tb_node
      - interrupt bits 3 to 5, 7 to 13 and 21 raised from the pins, each with
        its write-one-to-clear and ``o_irq`` checks. With ``reg_map`` every
-       bit is raised from the pins. ``irq_underrun`` raises UNDERRUN from
-       the pins at 100 Mb/s, with a frame cut through from A to an idle B
-       whose receive clock stops for just under the stall timeout, and
-       checks TX_UNDERRUN and the bad end of the copy on B
+       bit is raised from the pins. TS_MISMATCH comes from receive resets
+       of A swept over the SFD of a frame. Right after them ten two-step
+       Syncs without Follow_Ups go to A, then ten to B, and each port must
+       count exactly 8 SYNC_HELD, 8 FU_TIMEOUT, 2 HELD_FULL and no CTX_FULL.
+       ``irq_underrun`` raises UNDERRUN from the pins at 100 Mb/s, with a
+       frame cut through from A to an idle B whose receive clock stops for
+       just under the stall timeout, and checks TX_UNDERRUN and the bad end
+       of the copy on B
    * - ``pdelay_tx_reset``
      - tb_node
      - a Pdelay_Req into two-step B with B's transmit reset swept against
