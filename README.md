@@ -130,9 +130,9 @@ The commands of the simulator and the synthesis and layout tools are in
 | Slave time error against the grandmaster model after lock, six nodes of the ring top, grandmasters behind two interlinks, peer delay on | within 30 ns (specification, Targets) plus 2 ns of uncorrected path error | max 1.04 ns time of day, 2.56 ns 1PPS and sampling pulse | `make test` (ring_clock_lock) |
 | One grandmaster per LAN in the PRP pair, the better one stopped | failover within the Announce receipt timeout (7.81 ms), within the bound while locked | new lock 7.63 ms after the stop, max 2.40 ns on LAN B's grandmaster | `make test` (lan_clock_failover) |
 | Time error with both paths against one path, same seeded error of plus or minus 20 ns per path | both paths smaller | standard deviation 2.459 ns with both paths, 3.480 ns with one (ratio 0.707, pooled over two nodes) | `make test` (lan_clock_jitter) |
-| Core clock at the slow corner, before layout | 384 MHz, no negative slack | missed by 1.4 ps on `core_clk` (receive parser, slew window into the slew total, see Known issues); +2,403 ps receive, +5,327 ps transmit clocks | `make synth` |
+| Core clock at the slow corner, before layout | 384 MHz, no negative slack | met, worst +8 ps on `core_clk` (interlink transmit path's patch report into the context table); +2,403 ps receive, +5,327 ps transmit clocks | `make synth` |
 | Every unit of `bnt_node` after layout, both corners | every net routed, no router DRC, no negative setup or hold slack | 19 units, 0 DRC each, worst setup +4 ps (`bnt_frame_gen`, WC), worst hold +11 ps (`bnt_bqm`, BC), GMII transmit hold window met by +668 / +59 ps at WC / BC, each routed netlist proved equal to its RTL; most units on the RTL before this release's changes (`syn/README.rst`); the whole node stopped in clock tree synthesis | `make pnr-UNIT` |
-| Full node | | 381,378 cells and 114,201 um2 | `make synth` |
+| Full node | | 380,925 cells and 114,160 um2 | `make synth` |
 | Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | lines 97.8 % (3,236 of 3,309) and branches 95.6 % (1,889 of 1,976) in total over 58 runs; 11 file figures under 90 % and 166 of 595 cover points open, each listed with its reason (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; all 14 tasks passed, 329 s on 8 cores shared with other runs | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 proved equivalent, 2 waived (M27, M69); the equivalence proofs were each run alone, and `make equiv` was not run in full | `make mutants`, `make equiv` |
@@ -204,10 +204,13 @@ reason. None of them makes `make test` fail.
   more without the PRP heuristic and requires that result to be clean.
 - An interrupt bit shows to a read one cycle before the counter of the same
   event, because the counters have one more register stage.
-- After a receive-reset sweep on A that produced a timestamp mismatch, only
-  5 of 9 following two-step Syncs on A were held in one `irq_pins` probe,
-  and none counted as dropped. The cause is not known, and `irq_pins` now
-  uses B for that case.
+- A frame that a receive reset cuts after its SFD and before its first word
+  reaches the core makes no end record, so it counts nothing, where the
+  specification has it count RX_TRUNC. This was seen in a trace of the
+  `irq_pins` sweep, and no test checks the count.
+- The node testbench compares the frames that left a port with the model's
+  predictions inside each drain of a test. A frame that leaves after the
+  last drain of a test is never reported, matched or not.
 - A frame cut in its FCS by a transmit reset counts TX_TAIL_DROP, but may
   already have counted TX_BAD or TX_UNDERRUN, which count when the data
   ends.
@@ -226,11 +229,9 @@ reason. None of them makes `make test` fail.
   `make pnr` call has run. `bnt_fwd` and `bnt_tc` are past 40,000 cells and
   were laid out whole. Hold repair against the SDC's port budgets pads unit
   outputs, so unit areas after layout are 1.4 to 3.4 times their
-  synthesized cell counts. Synthesized alone with the node's port budgets,
-  the receive parser of this RTL misses the core clock by 234 ps (from
-  `i_speed` through the weight multiply and from `i_slew_ahead` into the
-  slew sums), so its unit layout would need a change of those budgets or a
-  register on the speed decode.
+  synthesized cell counts. `bnt_rx_parser` was laid out again
+  on this RTL and passed (+350 ps setup at WC, +50 ps hold at BC, proved
+  equal to its RTL).
 - The gate-level run from a random two-state start (`make gate`, run
   `danh`) ended on its 4,000 s time-out before the test printed anything.
   The run from unknown registers (`danh_x`) passes.
@@ -279,23 +280,12 @@ reason. None of them makes `make test` fail.
 - A flood of PTP-class frames holds off priorities 0 to 6 of its egress
   port, as a flood of priority 7 can. It takes at most every other frame
   from priority 7, so supervision frames still leave.
-- The receive parser's slew fraction may weight the slew of the cycle
-  before the partial cycle at the SFD. This was found by reading the RTL
-  against the time base, not by a test, and the error is below one slew
-  step for one cycle per slew change.
-- A transmit path testbench run with random one-cycle port disables added
-  to `tx_path_mii` (+TOGGLE +TWO_STEP, seed 4) produced a wrong
-  correctionField byte in frame 130. It was seen once in a probe and not
-  investigated, and no listed test runs that stimulus.
 - `irq_underrun` needs a writer pause in a narrow band to make an underrun,
   so it tries five pauses from 1,967 to 2,005 ns and fails if none of them
   underruns. At its seed the third one does.
 - The reference model predicts the copies of a PTP runt exactly only when
   the runt is shorter than the 34-byte PTP header. A runt with a whole
   header and a short body is not predicted separately.
-- `pdelay_resp_drop` with seed 5 instead of 119 fails: the reference model
-  expects one TX_TAIL_DROP on B where the RTL counts none, at 90 % and at
-  75 % forwarded load. The cause is not known.
 - CI takes well over the half hour the project aims at. In the last run
   of the targets one after another on 8 cores shared with other jobs,
   `make test` took 57 minutes, `make mutants` 21 and `make formal` 4, and
