@@ -51,6 +51,8 @@ module bnt_tc_held
   typedef logic [TIMER_W-1:0] timer_t;
 
   localparam timer_t TIMER_MAX = '1;
+  localparam int RF_ADDR_W = 5;  // words of the register file wrapper
+  localparam int RF_WORDS = 2 ** RF_ADDR_W;
 
   // A released work item whose Sync is not sent sets no duplicate bit either.
   function automatic event_t expire_event(input event_t ev);
@@ -98,7 +100,6 @@ module bnt_tc_held
   tstamp_t      [  NUM_HELD-1:0]               ts_r;  // the Sync's ingress timestamp
   timer_t       [  NUM_HELD-1:0]               timer_r;
   logic         [  NUM_HELD-1:0]               clear_r;  // release with every copy cleared
-  event_t       [  NUM_HELD-1:0]               event_r;
   logic         [  NUM_HELD-1:0]               matchable;
   slot_state_e  [  NUM_HELD-1:0]               state_nxt;
   logic         [  NUM_HELD-1:0]               clear_nxt;
@@ -130,12 +131,24 @@ module bnt_tc_held
   logic                                        ret_valid_r;
   event_t                                      ret_event_r;
 
+  // work items in the register file
+  logic                                        event_we;
+  logic         [    HELD_W-1:0]               event_waddr;
+  logic                                        event_re;
+  logic         [    HELD_W-1:0]               event_raddr;
+  event_t                                      event_rdata;  // a cycle after event_re
+
   // release
   logic                                        out_load;
   logic                                        rel_any;
   logic         [    HELD_W-1:0]               rel_sel;
   logic                                        ret_go;
-  logic                                        slot_go;
+  logic                                        fetch;
+  logic                                        fetch_go;
+  logic                                        fetch_valid_r;
+  logic         [    HELD_W-1:0]               fetch_slot_r;
+  event_t                                      fetch_event;
+  egress_mask_t                                fetch_mask;
   logic                                        unpark_valid_r;
   event_t                                      unpark_event_r;
   logic                                        owed_valid_r;
@@ -361,21 +374,27 @@ module bnt_tc_held
     end
   end
 
-  assign out_load = !unpark_valid_r || i_unpark_ready;
-  assign ret_go   = out_load && ret_valid_r;
-  assign slot_go  = out_load && !ret_valid_r && rel_any;
+  // A slot picked for release is read in its fetch cycle, and its work item goes
+  // from the register file into the output register a cycle later. The slot stays
+  // in SLOT_FETCH until then, and is read again in every cycle that the output waits.
+  assign out_load    = !unpark_valid_r || i_unpark_ready;
+  assign ret_go      = out_load && ret_valid_r;
+  assign fetch_go    = out_load && !ret_valid_r && fetch_valid_r;
+  assign fetch       = rel_any && (!fetch_valid_r || fetch_go);
+  assign fetch_event = clear_r[fetch_slot_r] ? expire_event(event_rdata) : event_rdata;
+  assign fetch_mask  = two_step_ports(event_rdata, i_cfg.two_step);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ret_valid_r    <= 1'b0;
+      fetch_valid_r  <= 1'b0;
       unpark_valid_r <= 1'b0;
       owed_valid_r   <= 1'b0;
     end else begin
-      ret_valid_r <= (ret_valid_r && !ret_go) || (park_done && !park_found);
-      unpark_valid_r <= ret_go || slot_go || !out_load;
-      owed_valid_r <= slot_go && !clear_r[rel_sel] && (two_step_ports(
-          event_r[rel_sel], i_cfg.two_step
-      ) != '0);
+      ret_valid_r    <= (ret_valid_r && !ret_go) || (park_done && !park_found);
+      fetch_valid_r  <= fetch || (fetch_valid_r && !fetch_go);
+      unpark_valid_r <= ret_go || fetch_go || !out_load;
+      owed_valid_r   <= fetch_go && !clear_r[fetch_slot_r] && (fetch_mask != '0);
     end
   end
 
@@ -383,14 +402,17 @@ module bnt_tc_held
     if (park_done && !park_found) begin
       ret_event_r <= expire_event(park_event_r);
     end
+    if (fetch) begin
+      fetch_slot_r <= rel_sel;
+    end
     if (ret_go) begin
       unpark_event_r <= ret_event_r;
-    end else if (slot_go) begin
-      unpark_event_r <= clear_r[rel_sel] ? expire_event(event_r[rel_sel]) : event_r[rel_sel];
+    end else if (fetch_go) begin
+      unpark_event_r <= fetch_event;
     end
-    if (slot_go) begin
-      owed_ctx_r  <= ctx_r[rel_sel];
-      owed_mask_r <= two_step_ports(event_r[rel_sel], i_cfg.two_step);
+    if (fetch_go) begin
+      owed_ctx_r  <= ctx_r[fetch_slot_r];
+      owed_mask_r <= fetch_mask;
     end
   end
 
@@ -432,7 +454,11 @@ module bnt_tc_held
         state_nxt[s] = SLOT_FREE;
       end
 
-      if (slot_go && (rel_sel == HELD_W'(s))) begin
+      // release
+      if (fetch && (rel_sel == HELD_W'(s))) begin
+        state_nxt[s] = SLOT_FETCH;
+      end
+      if (fetch_go && (fetch_slot_r == HELD_W'(s))) begin
         state_nxt[s] = SLOT_FREE;
       end
       reserved[s] = 1'b0;
@@ -476,11 +502,37 @@ module bnt_tc_held
           ctx_r[s]  <= i_rsv[p].ctx;
         end
       end
-      if (park_hit[s]) begin
-        event_r[s] <= park_event_r;
-      end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // WORK ITEM STORE
+  // ---------------------------------------------------------------------------
+  // A slot's work item is written once, at its park, and read only for its release,
+  // so one write and one read port suffice. The slots use the first words of the file.
+  always_comb begin
+    event_we    = park_found;
+    event_waddr = '0;
+    for (int s = 0; s < NUM_HELD; s++) begin
+      if (park_hit[s]) begin
+        event_waddr = HELD_W'(s);
+      end
+    end
+    event_re    = fetch || (fetch_valid_r && !fetch_go);
+    event_raddr = fetch ? rel_sel : fetch_slot_r;
+  end
+
+  bnt_ram_rf #(
+      .WIDTH($bits(event_t))
+  ) u_event_ram (
+      .i_clk  (i_clk),
+      .i_re   (event_re),
+      .i_raddr(RF_ADDR_W'(event_raddr)),
+      .o_rdata(event_rdata),
+      .i_we   (event_we),
+      .i_waddr(RF_ADDR_W'(event_waddr)),
+      .i_wdata(park_event_r)
+  );
 
   // ---------------------------------------------------------------------------
   // COUNTER EVENTS
@@ -515,7 +567,30 @@ module bnt_tc_held
       i_park_event
   )));
   a_release_not_both :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ret_go && slot_go));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ret_go && fetch_go));
+
+  initial begin
+    a_slots_fit_file :
+    assert (NUM_HELD <= RF_WORDS)
+    else $error("more held slots than register file words");
+  end
+
+  // The work item store has one reader, so a read is never asked for while an
+  // earlier one waits, and its data is used only in the cycle after its read.
+  a_event_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch |-> (!fetch_valid_r || fetch_go));
+  a_event_data_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_valid_r |-> ($past(
+      event_re
+  ) && ($past(
+      event_raddr
+  ) == fetch_slot_r)));
+  a_event_read_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(event_we && event_re && (event_waddr == event_raddr)));
+  a_fetch_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fetch_valid_r |-> (state_r[fetch_slot_r] == SLOT_FETCH));
 
   for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_port_assert
     a_one_hit :
@@ -530,9 +605,13 @@ module bnt_tc_held
     a_no_free_of_parked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_ctx_free_valid && (ctx_r[s] == i_ctx_free))
-        |-> !((state_r[s] == SLOT_PARKED) || (state_r[s] == SLOT_RELEASE)));
+        |-> !((state_r[s] == SLOT_PARKED) || (state_r[s] == SLOT_RELEASE)
+        || (state_r[s] == SLOT_FETCH)));
     a_state_legal :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r[s] <= SLOT_RELEASE);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r[s] <= SLOT_FETCH);
+    a_fetch_only_one :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (state_r[s] == SLOT_FETCH) |-> (fetch_valid_r && (fetch_slot_r == HELD_W'(s))));
     for (genvar t = s + 1; t < NUM_HELD; t++) begin : g_pair
       a_ctx_unique :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -62,7 +62,8 @@ package bnt_tc_pkg;
     SLOT_PARKED  = 3'd2,  // work item stored, Follow_Up awaited
     SLOT_MATCHED = 3'd3,  // Follow_Up folded, work item awaited
     SLOT_EXPIRED = 3'd4,  // timed out or superseded, work item awaited
-    SLOT_RELEASE = 3'd5   // work item ready to go back
+    SLOT_RELEASE = 3'd5,  // work item ready to go back
+    SLOT_FETCH   = 3'd6   // work item being read out of the register file
   } slot_state_e;
 
   // Follow_Up request queued per egress port
