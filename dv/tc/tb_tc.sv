@@ -851,6 +851,7 @@ module tb_tc;
     event_t   item;
     event_t   empty;
     int       timeout_before;
+    logic     [2:0] released;
     sync_sample_t samples[$];
 
     // the request waits for the Sync's origin
@@ -954,6 +955,13 @@ module tb_tc;
     step(4);
     check(unpark_q.size() == 3, $sformatf("%0d of 3 released under backpressure", unpark_q.size()));
     foreach (unpark_q[i]) check(unpark_q[i].copy[0].valid, "released Sync lost its copies");
+    released = '0;
+    foreach (unpark_q[i]) begin
+      int k = int'(unpark_q[i].handle) - 310;
+      check(k >= 0 && k < 3 && !released[k] && unpark_q[i] == make_event(unpark_q[i].handle),
+            $sformatf("work item of handle %0d changed under backpressure", unpark_q[i].handle));
+      if (k >= 0 && k < 3) released[k] = 1'b1;
+    end
     expect_samples(samples, "folds under release backpressure");
     unpark_q.delete();
     unpark_cycle_q.delete();
