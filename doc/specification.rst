@@ -1344,8 +1344,8 @@ Table storage and read ports
   answer is registered, gives ``ready`` low, and a
   Follow_Up request reads an entry only when it is ready and its frame end
   is known, so no reader sees a base or origin that a pending write is
-  about to replace. The held slots keep their own flops, because their
-  match compares every slot with each Follow_Up in one cycle.
+  about to replace. The held slots have storage of their own, described
+  under Held slot storage below.
 
 Two-step Syncs
   A Sync with twoStepFlag from A, B or C is held. When its PTP header is
@@ -1374,6 +1374,28 @@ Follow_Up timeout
 Held slots full
   A two-step Sync that finds no free slot counts HELD_FULL and is freed at
   its frame end without copies.
+
+Held slot storage
+  Each slot keeps in flops everything that is compared or read in the
+  cycle of a match: its state, timer, ingress port, Sync key, context
+  number and the Sync's ingress timestamp. A Follow_Up is compared with
+  every slot in one cycle, and a RAM would have to be searched for that.
+  The timestamp stays beside the key because up to three reservations can
+  write it in one cycle and up to three matched Follow_Ups read it in the
+  cycle of their match. Its 1,296 bits would also fill four register file
+  tiles.
+
+  The work item that the forwarding engine parks (``event_t``, 323 bits) is
+  written once, when it is parked, and read once, when it is released. It
+  is kept in a register file of 32 words with one read and one write port
+  behind the RAM wrapper, in eight ``fakeregfile_32x46`` tiles of which the
+  slots use the first eight words. A slot that reaches release is picked,
+  lowest first, and read in that cycle, and its work item goes into the
+  output register in the next, so ``o_unpark_valid`` rises two cycles after
+  the slot was picked. A work item that found no slot goes back through its
+  own return register and is served first. While the output waits, the
+  picked slot is read again in every cycle and is freed only when its work
+  item is taken into the output register.
 
 Two-step egress port
   On a port whose TWO_STEP bit is set, a Sync leaves with twoStepFlag set and
@@ -1514,6 +1536,11 @@ two-step request stays queued until one of those two places is free. A
 Pdelay_Req that finds the queue full is not answered and counts PDELAY_DROP,
 and its requester counts a lost exchange. This only happens when requests
 arrive faster than the generator takes the responses.
+
+The queue and the Follow_Up places are kept in flops. With two entries each
+they are far below the size of a register file tile, and the rest of the
+unit's registers are the message capture, the open exchange and the sample
+pipeline, none of which is read by index.
 
 .. list-table:: Peer delay counters, per ring port
    :header-rows: 1
@@ -1837,6 +1864,11 @@ Foreign masters
   fields. A repeated sequenceId is ignored. A new sender takes the lowest
   free entry, and is dropped when all four are in use. It is taken once an
   entry frees by timeout.
+
+  The entries stay in flops because they are not read sparsely. Every
+  Announce compares its sender with all four entries, and the Erbest tree
+  compares all four records in every cycle, so a register file would need a
+  search of the table. A port's table also holds only about 1,250 bits.
 
 Qualification and timeout
   Ages count ticks of 2^-12 s (93,750 core cycles), and each entry keeps the
