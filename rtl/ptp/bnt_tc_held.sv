@@ -51,7 +51,7 @@ module bnt_tc_held
   typedef logic [TIMER_W-1:0] timer_t;
 
   localparam timer_t TIMER_MAX = '1;
-  localparam int RF_ADDR_W = 5;  // words of the register file wrapper
+  localparam int RF_ADDR_W = 5;  // address width of the register file wrapper
   localparam int RF_WORDS = 2 ** RF_ADDR_W;
 
   // A released work item whose Sync is not sent sets no duplicate bit either.
