@@ -168,9 +168,12 @@ reason. None of them makes `make test` fail.
   only after its copies' first words have reached the transmit paths. The
   assertion `a_hold_owned` catches a violation only between the free and the
   entry's next take.
-- The held slots, peer delay and the BMCA foreign masters keep their
-  parallel read ports. The context table's control file `bnt_tc_ctx.sv` is
-  about 1,100 lines, past the split guideline.
+- The context table's control file `bnt_tc_ctx.sv` is about 1,100 lines,
+  past the split guideline.
+- The held slots' register file stores all 323 bits of a parked work item,
+  where synthesis kept only the 202 bits that are not constant in the node
+  while they were flops. The node's cells fell by 4,594 and its registers
+  by 1,488, but its area by only 14 um2 (`make synth`).
 - A ring port keeps at most eight slew-step changes for its synchronizer
   window. More changes within one window (0.8 us at 10 Mb/s) restart it, and
   for one window length the port's ingress time of day leaves out the
