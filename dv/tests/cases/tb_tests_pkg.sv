@@ -77,6 +77,7 @@ package tb_tests_pkg;
   `include "test_tc_runt_reuse.svh"
   `include "test_reset_cover.svh"
   `include "test_pdelay_resp_drop.svh"
+  `include "test_rx_reset_word.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -382,6 +383,10 @@ package tb_tests_pkg;
       end
       "irq_underrun": begin
         test_irq_underrun test = new();
+        return test;
+      end
+      "rx_reset_before_word": begin
+        test_rx_reset_word test = new();
         return test;
       end
       default: return null;
