@@ -122,7 +122,10 @@ module bnt_rx_mac
   // Frame closing rule: when either crossing drops, the receive side abandons its frame
   // and the words still in flight are lost. A frame whose sof word already went out is
   // then closed here with an empty eof word marked trunc, ahead of any later word, so
-  // the parser sees exactly one eof per sof.
+  // the parser sees exactly one eof per sof. A frame whose SFD event came through but
+  // whose sof word did not is closed after that with an empty sof and eof word marked
+  // trunc, which carries the label of its SFD event, so the parser pairs the event and
+  // counts the frame RX_TRUNC.
   //
   // Frame numbers: the receive side restarts its SFD count at 0 whenever a crossing is
   // down, while the parser keeps counting core pulses. The count of core pulses at the
@@ -138,22 +141,39 @@ module bnt_rx_mac
   logic                  frame_open_nxt;
   logic                  close_owed_r;
   logic                  close_owed_nxt;
+  logic     [FNUM_W-1:0] label_r;  // SFD event of the next sof word
+  logic     [FNUM_W-1:0] label_nxt;
+  logic                  cut_open_r;  // SFD events before fnum_base_r still lack a sof word
+  logic                  cut_open_nxt;
+  logic                  cut_owed;
+  logic                  pulse_drop;
   rx_word_t              out_word_r;
   rx_word_t              out_word_nxt;
   logic                  out_valid_r;
   logic                  out_valid_nxt;
   logic                  out_load;
   rx_word_t              close_word;
+  rx_word_t              cut_word;
   rx_word_t              next_word;
 
   assign core_active = core_fifo_active && core_pulse_active;
   assign out_load    = !out_valid_r || i_word_ready;
-  assign fifo_ready  = out_load && !close_owed_nxt;
+  assign pulse_drop  = pulse_active_r && !core_pulse_active;
+  assign cut_owed    = cut_open_r && label_r != fnum_base_r;
+  assign fifo_ready  = out_load && !close_owed_nxt && !cut_owed;
 
   always_comb begin
     close_word              = '0;
     close_word.eof          = 1'b1;
     close_word.status.trunc = 1'b1;
+  end
+
+  always_comb begin
+    cut_word              = '0;
+    cut_word.sof          = 1'b1;
+    cut_word.eof          = 1'b1;
+    cut_word.fnum         = label_r;
+    cut_word.status.trunc = 1'b1;
   end
 
   always_comb begin
@@ -164,7 +184,7 @@ module bnt_rx_mac
   always_comb begin
     pulse_count_nxt = pulse_count_r + FNUM_W'(core_pulse);
     fnum_base_nxt   = fnum_base_r;
-    if (pulse_active_r && !core_pulse_active) begin
+    if (pulse_drop) begin
       fnum_base_nxt = pulse_count_nxt;
     end
   end
@@ -174,6 +194,7 @@ module bnt_rx_mac
     out_valid_nxt  = out_valid_r && !i_word_ready;
     frame_open_nxt = frame_open_r;
     close_owed_nxt = close_owed_r || (frame_open_r && !core_active);
+    label_nxt      = label_r;
 
     if (out_load) begin
       if (close_owed_nxt) begin
@@ -181,12 +202,21 @@ module bnt_rx_mac
         out_valid_nxt  = 1'b1;
         frame_open_nxt = 1'b0;
         close_owed_nxt = 1'b0;
+      end else if (cut_owed) begin
+        out_word_nxt  = cut_word;
+        out_valid_nxt = 1'b1;
+        label_nxt     = label_r + 1'b1;
       end else if (fifo_valid) begin
         out_word_nxt   = next_word;
         out_valid_nxt  = 1'b1;
         frame_open_nxt = !fifo_word.eof;
+        if (fifo_word.sof) begin
+          label_nxt = next_word.fnum + 1'b1;
+        end
       end
     end
+
+    cut_open_nxt = pulse_drop || (cut_open_r && label_nxt != fnum_base_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -196,6 +226,8 @@ module bnt_rx_mac
       fnum_base_r    <= '0;
       frame_open_r   <= 1'b0;
       close_owed_r   <= 1'b0;
+      label_r        <= '0;
+      cut_open_r     <= 1'b0;
       out_word_r     <= '0;
       out_valid_r    <= 1'b0;
     end else begin
@@ -204,6 +236,8 @@ module bnt_rx_mac
       fnum_base_r    <= fnum_base_nxt;
       frame_open_r   <= frame_open_nxt;
       close_owed_r   <= close_owed_nxt;
+      label_r        <= label_nxt;
+      cut_open_r     <= cut_open_nxt;
       out_word_r     <= out_word_nxt;
       out_valid_r    <= out_valid_nxt;
     end
@@ -236,6 +270,14 @@ module bnt_rx_mac
   a_rx_no_overflow :
   assert property (@(posedge i_rx_clk) disable iff (!i_rx_rst_n)
     rx_word_valid && rx_fifo_active && rx_pulse_active |-> rx_word_ready);
+  // Every SFD event gets exactly one sof word, in order, from the FIFO or as a cut word
+  a_sof_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_load && !close_owed_nxt && !cut_owed && fifo_valid && fifo_word.sof
+    |-> next_word.fnum == label_r);
+  a_cut_fifo_inactive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_load && !close_owed_nxt && cut_owed |-> !core_fifo_active);
   a_no_pulse_inactive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     core_pulse |-> core_pulse_active || !pulse_active_r);
