@@ -1928,9 +1928,14 @@ class test_reg_map extends tb_test;
     idle(40000);
     clear_irq();
 
-    // TS_MISMATCH: receive resets of A swept over the SFD of a frame
+    // RX_ERROR and no TS_MISMATCH: receive resets of A swept over the SFD of a frame. A reset
+    // sampled at receive edge offset + 2 after the SFD counts RX_TRUNC once the SFD event has
+    // entered its synchronizer at edge 2, so from offset 1 on.
     for (int offset = 0; offset < 24; offset++) begin
       bit sent = 0;
+      bit [31:0] start;
+      string what = $sformatf("receive reset of A %0d receive clocks after the SFD", offset);
+      rd(addr_of("A.RX_TRUNC"), start);
       frame = ring_frame(REMOTE_SA, 16'(seq++), OTHER_DA, 200);
       frame.to_model = 0;
       fork
@@ -1944,15 +1949,16 @@ class test_reg_map extends tb_test;
       env.pulse_reset(1, 1);
       wait (sent);
       idle(400);
-      rd(addr_of("A.RX_TS_MISMATCH"), value);
-      if (value != 0) begin
-        $display("%t RX_TS_MISMATCH from a receive reset %0d receive clocks after the SFD", $time,
-                 offset);
-        break;
-      end
+      rd(addr_of("A.RX_TRUNC"), value);
+      expect_field(addr_of("A.RX_TRUNC"), "count", start + (offset >= 1 ? 1 : 0), value, what);
     end
-    expect_count("A.RX_TS_MISMATCH", "receive resets of A around the SFD of a frame");
-    expect_irq(5, "receive resets of A around the SFD of a frame");
+    rd(addr_of("A.RX_TS_MISMATCH"), value);
+    expect_field(addr_of("A.RX_TS_MISMATCH"), "count", 0, value,
+                 "receive resets of A around the SFD of a frame");
+    rd(addr_of("IRQ_STATUS"), value);
+    expect_field(addr_of("IRQ_STATUS"), irq_names[5], 0, value[5],
+                 "receive resets of A around the SFD of a frame");
+    expect_irq(6, "receive resets of A around the SFD of a frame");
     clear_irq();
 
     // FU_TIMEOUT and PTP_DROP: ten two-step Syncs without Follow_Ups fill the eight held slots,
