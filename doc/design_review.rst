@@ -109,7 +109,8 @@ yet.
        and resynchronizes.
      - ``node_ts_pairing`` (receive reset, core reset and stopped
        receive clock in mid-frame, ingress times of the following frames),
-       ``tc_ts_pairing``
+       ``tc_ts_pairing``, ``rx_reset_before_word`` (receive resets from the
+       SFD to past the first word)
    * - DR-08
      - A reset on one side of a CDC FIFO only. After a transmit reset the
        core's write pointer is still live, and the MAC sends stale words

@@ -169,10 +169,14 @@ Receive reset of port A or B (``i_x_rx_rst_n``)
   The frame being received ends as truncated and counts RX_TRUNC. Its
   store-and-forward copies are freed. A cut-through copy already leaving
   the other ring port ends bad (inverted FCS and ``tx_er``) and clears its
-  forwarded bit. The port takes the next frame only after its crossing is
-  active again, and only from a new preamble. Frames whose SFD comes before
-  that are ignored whole and counted nowhere. Nothing else in the node
-  changes.
+  forwarded bit. This holds wherever the reset cuts the frame after its
+  SFD event, also before its first word has reached the core. The SFD
+  event enters its synchronizer at the second receive clock edge after the
+  one that samples the SFD. A reset that takes effect at that edge or
+  earlier stops the event, and the frame counts nowhere. The port takes
+  the next frame only after its crossing is active again, and only from a
+  new preamble. Frames whose SFD comes before that are ignored whole and
+  counted nowhere. Nothing else in the node changes.
 
 Transmit reset of port A or B (``i_x_tx_rst_n``)
   The frame on the wire is cut and ``o_x_tx_en`` stays low until the
@@ -206,13 +210,14 @@ Frame life
    the pairing. On the interlink, the first beat of a frame plays the part
    of the SFD.
 
-   A ring port keeps up to four SFD events waiting for their first words.
-   A receive reset can cut a frame after its SFD event and before its first
-   word, and that event then waits for a word that never comes. A new event
-   that finds the queue full replaces the oldest, so every such event is
-   older than the next frame and is dropped at its first word. That frame
-   carries no timestamp and counts RX_TS_MISMATCH, and the frames after it
-   are paired again.
+   A ring port keeps up to four SFD events waiting for their first words,
+   and a new event that finds the queue full replaces the oldest. A receive
+   reset can cut a frame after its SFD event has reached the core and
+   before its first word has. The words still in the crossing are lost, so
+   the core side of the MAC then sends an empty first and last word of its
+   own, marked truncated and carrying the frame number of that SFD event.
+   The event is paired with it, the frame counts RX_TRUNC, and the next
+   frame pairs with its own SFD event.
 2. The core captures the time base on the synchronized SFD event and
    removes the mean synchronizer delay and the receive PHY latency of the
    port. The result is the ingress timestamp of the frame at its reference

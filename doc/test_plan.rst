@@ -1114,6 +1114,17 @@ Node
        register read in the first cycle after the core reset with an
        interlink frame already waiting, copies arriving for a port during
        its transmit reset, then a burst checked strictly
+   * - ``rx_reset_before_word``
+     - tb_node
+     - a one-cycle receive reset of A, then of B, at 1 Gb/s at every
+       receive clock from 0 to 23 after the SFD, and of A at 100 Mb/s
+       from 0 to 35, with frames on both ports before and after each cut.
+       The sweep runs from before the SFD event enters its synchronizer to
+       past the arrival of the first word in the core. The model gets the
+       cut frame as truncated unless the reset took effect before the SFD
+       event left, and RX_TRUNC of the port must rise by what the model
+       predicts for every cut. Every counter is checked against the model
+       after each cut, so RX_TS_MISMATCH must stay 0
    * - ``corner``
      - tb_node
      - link cut in mid-forward (the copy on B leaves bad), stopped receive
@@ -1292,12 +1303,17 @@ Node
        strictly and a two-step Sync must be folded with its Follow_Up
    * - ``irq_pins``, ``irq_underrun``
      - tb_node
-     - interrupt bits 3 to 5, 7 to 13 and 21 raised from the pins, each with
+     - interrupt bits 3, 4, 6 to 13 and 21 raised from the pins, each with
        its write-one-to-clear and ``o_irq`` checks. With ``reg_map`` every
-       bit is raised from the pins. TS_MISMATCH comes from receive resets
-       of A swept over the SFD of a frame. Right after them ten two-step
-       Syncs without Follow_Ups go to A, then ten to B, and each port must
-       count exactly 8 SYNC_HELD, 8 FU_TIMEOUT, 2 HELD_FULL and no CTX_FULL.
+       bit is raised from the pins except TS_MISMATCH. Receive resets of A
+       swept over the SFD of a frame must each count RX_TRUNC from the
+       first cut after the SFD event has entered its synchronizer, and must
+       raise RX_ERROR and leave RX_TS_MISMATCH and TS_MISMATCH at 0. We
+       found no stimulus within the specification that still pairs an SFD
+       event of a ring port wrongly, so no test raises TS_MISMATCH from the
+       pins. Right after the resets ten two-step Syncs without Follow_Ups
+       go to A, then ten to B, and each port must count exactly 8
+       SYNC_HELD, 8 FU_TIMEOUT, 2 HELD_FULL and no CTX_FULL.
        ``irq_underrun`` raises UNDERRUN from the pins at 100 Mb/s, with a
        frame cut through from A to an idle B whose receive clock stops for
        just under the stall timeout, and checks TX_UNDERRUN and the bad end
