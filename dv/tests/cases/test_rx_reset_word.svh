@@ -17,7 +17,8 @@ class test_rx_reset_word extends tb_test;
   endtask
 
   // The reset is sampled low at receive edge offset + 2 after the edge that samples the SFD. The
-  // SFD event enters its crossing at edge 2, so offset 0 cuts the frame before it started.
+  // SFD event enters its synchronizer at edge 2, so a reset at offset 0 stops the event and the
+  // frame counts nowhere, and every later one counts RX_TRUNC.
   task cut(int port, int offset);
     tb_frame frame;
     bit [31:0] trunc_before;
