@@ -562,10 +562,10 @@ module bnt_rx_parser
 
   assign ts_level = ts_wr_r - ts_rd_r;
 
-  // On a ring port a frame's first word comes before the next SFD, so a new SFD that finds
-  // the queue full can only meet entries of frames that a receive reset cut before their
-  // first word, and it replaces the oldest. Dropping the new SFD would let the 4-bit count
-  // run more than 8 past those entries, which then read as newer than every later frame.
+  // On a ring port a frame's first word, or the cut word that the MAC sends for a frame a
+  // receive reset cut before it, comes before the next SFD. A new SFD that finds the queue
+  // full anyway replaces the oldest. Dropping the new SFD would let the 4-bit count run
+  // more than 8 past those entries, which then read as newer than every later frame.
   // The interlink can hold several frames between first beat and first word.
   if (PORT == PORT_C) begin : g_keep_oldest
     assign ts_push  = i_sfd && ts_level < TS_PTR_W'(TS_DEPTH);
