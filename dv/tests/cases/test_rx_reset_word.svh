@@ -27,8 +27,9 @@ class test_rx_reset_word extends tb_test;
     bit [31:0] mismatch_after;
     int unsigned model_before;
     int unsigned model_after;
-    string what = $sformatf("receive reset of %s %0d receive clocks after the SFD",
-                            port_name(port), offset);
+    string what = $sformatf(
+        "receive reset of %s %0d receive clocks after the SFD", port_name(port), offset
+    );
 
     env.reg_read(port_counter(port, CNT_RX_TRUNC), trunc_before);
     env.reg_read(port_counter(port, CNT_RX_TS_MISMATCH), mismatch_before);
@@ -54,8 +55,12 @@ class test_rx_reset_word extends tb_test;
              trunc_after - trunc_before, model_after - model_before,
              mismatch_after - mismatch_before);
     if (trunc_after - trunc_before != model_after - model_before)
-      env.scoreboard.error($sformatf("%s: RX_TRUNC +%0d, model +%0d", what,
-                                     trunc_after - trunc_before, model_after - model_before));
+      env.scoreboard.error($sformatf(
+                           "%s: RX_TRUNC +%0d, model +%0d",
+                           what,
+                           trunc_after - trunc_before,
+                           model_after - model_before
+                           ));
     env.check_counters(1);
   endtask
 
