@@ -772,6 +772,10 @@ load changes far less than their wall time.
      - 1
      - 185ns
 
+``rx_reset_before_word`` joined the set later. Run alone through the same
+script, it took 95 CPU seconds for 3 ms simulated, and it passed with every
+line and branch of ``bnt_rx_mac.sv`` hit.
+
 Mutants
 -------
 
