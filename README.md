@@ -207,10 +207,12 @@ reason. None of them makes `make test` fail.
   more without the PRP heuristic and requires that result to be clean.
 - An interrupt bit shows to a read one cycle before the counter of the same
   event, because the counters have one more register stage.
-- A frame that a receive reset cuts after its SFD and before its first word
-  reaches the core makes no end record, so it counts nothing, where the
-  specification has it count RX_TRUNC. This was seen in a trace of the
-  `irq_pins` sweep, and no test checks the count.
+- No test raises TS_MISMATCH or RX_TS_MISMATCH from the pins. Since the
+  receive MAC closes a frame cut between its SFD event and its first word
+  with a cut word of its own, we found no stimulus within the specification
+  that pairs an SFD event of a ring port wrongly, and `irq_pins` checks that
+  its receive-reset sweep leaves both at 0. That no such stimulus exists was
+  argued from the RTL, not proved.
 - The node testbench compares the frames that left a port with the model's
   predictions inside each drain of a test. A frame that leaves after the
   last drain of a test is never reported, matched or not.
