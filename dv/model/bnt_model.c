@@ -94,6 +94,9 @@ typedef struct {
   uint64_t key_sa;
   unsigned key_seq;
   unsigned key_bit;
+  unsigned frame;   // ingress frame it is a copy of
+  int stored_len;   // that frame's length in the buffer, without its FCS
+  int refused;      // refused by a limit of a stopped egress port: counted and removed at once
 } expect_t;
 
 typedef struct {
@@ -890,10 +893,10 @@ static void own_refresh(expect_t *item) {
 }
 
 /* EXPECTATIONS */
-// Whether the copies still predicted on a port may leave no room for one more under
-// QUEUE_FRAME_LIMIT or PORT_CELL_LIMIT. Each copy is counted with a tag and its FCS. The node
-// frees a copy's cells as it reads them and the model only when the copy has left, so the count
-// here is never below the node's, and a copy that fits here surely fits there.
+// Whether the copies still predicted may leave no room for one more under a limit. Each copy is
+// counted with a tag and its FCS. The node frees a copy's cells as it reads them and the model
+// only when the copy has left, so the count here is never below the node's, and a copy that fits
+// here surely fits there.
 #define CELL_BYTES 128
 // A queue is ingress * 32 + transit * 16 + level, where the level is the priority, or PTP_LEVEL
 // for PTP messages, which have a queue of their own per egress port ahead of priority 7.
@@ -901,17 +904,63 @@ static void own_refresh(expect_t *item) {
 #define PTP_LEVEL 8
 #define PTP_SHARE_FRAMES 32
 #define PTP_SHARE_CELLS 32
+#define PRIO7_RESERVE_CELLS 16
+// Cells that the buffer lets frames other than PTP messages and the node's supervision frames
+// keep, each frame counted once. Frames read but not yet back on the free list still count in
+// the node, so the model's tally gets a margin.
+#define KEEP_CELLS 224
+#define KEEP_MARGIN_CELLS 16
 
 static int queue_of(int ingress, int transit, int cls, unsigned prio) {
   int ptp = cls == BNT_CLS_PTP_EVENT || cls == BNT_CLS_PTP_GENERAL || cls == BNT_CLS_PDELAY;
   return (ingress * 32 + transit * 16 + (ptp ? PTP_LEVEL : (int)prio)) & (QUEUES - 1);
 }
 
-// PTP copies are admitted against their own share and are not counted in QUEUE_FRAME_LIMIT or
-// PORT_CELL_LIMIT. The limits count a queue by transit or local and priority, whatever the
-// ingress. Own supervision copies are not in these lists and count one cell each in the local
-// queue of priority 7. Generated PTP messages are not in them either, so the share is counted
-// short by those still queued.
+static unsigned cells_of(int bytes) { return (unsigned)(bytes + CELL_BYTES - 1) / CELL_BYTES; }
+
+// A kept frame and a PTP copy count one cell more than their whole cells, which covers an
+// empty end word
+static unsigned share_cells(int bytes) { return (unsigned)bytes / CELL_BYTES + 1; }
+
+// The frame in hand and its length in the buffer, without its FCS
+static unsigned frame_serial;
+static int frame_stored_len;
+
+// Kept cells: the frames with a copy still predicted that is not a PTP copy, each once, with
+// and without their FCS. *kept is set when the frame in hand is one of them.
+static void keep_tally(unsigned *lo, unsigned *hi, int *kept) {
+  *lo = *hi = 0;
+  *kept = 0;
+  for (int port = 0; port < BNT_MODEL_PORTS; port++) {
+    const expect_list_t *list = &expects[port];
+    for (int i = 0; i < list->count; i++) {
+      const expect_t *item = &list->items[i];
+      if ((item->queue & 15) == PTP_LEVEL || item->refused) continue;
+      int counted = 0;
+      for (int other = 0; other <= port && !counted; other++) {
+        const expect_list_t *before = &expects[other];
+        int end = other == port ? i : before->count;
+        for (int k = 0; k < end && !counted; k++)
+          counted = before->items[k].frame == item->frame && !before->items[k].refused &&
+                    (before->items[k].queue & 15) != PTP_LEVEL;
+      }
+      if (counted) continue;
+      if (item->frame == frame_serial) *kept = 1;
+      *lo += share_cells(item->stored_len);
+      *hi += share_cells(item->stored_len + 4);
+    }
+  }
+}
+
+static unsigned keep_limit(int level) {
+  return level < 7 ? KEEP_CELLS - PRIO7_RESERVE_CELLS : KEEP_CELLS;
+}
+
+// PTP copies are admitted against their own share and are not counted in QUEUE_FRAME_LIMIT,
+// PORT_CELL_LIMIT or the kept cells. The limits count a queue by transit or local and priority,
+// whatever the ingress. The node's own supervision copies have a share of their own and are not
+// in these lists. Generated PTP messages are not in them either, so the share is counted short by
+// those still queued.
 static int port_may_refuse(int port, int len, int queue) {
   const expect_list_t *list = &expects[port];
   unsigned cells = (unsigned)(len + 10 + CELL_BYTES - 1) / CELL_BYTES;
@@ -919,11 +968,6 @@ static int port_may_refuse(int port, int len, int queue) {
   int level = queue & 15;
   int transit = (queue >> 4) & 1;
   int ptp = level == PTP_LEVEL;
-  if (!ptp && port < 2) {
-    unsigned own_sup = (unsigned)bnt_model_sup_held(port);
-    cells += own_sup;
-    if (!transit && level == 7) frames += own_sup;
-  }
   for (int i = 0; i < list->count; i++) {
     const expect_t *item = &list->items[i];
     int item_level = item->queue & 15;
@@ -934,10 +978,16 @@ static int port_may_refuse(int port, int len, int queue) {
   if (ptp) return frames >= PTP_SHARE_FRAMES || cells > PTP_SHARE_CELLS;
 
   // Priorities 0 to 6 stop 16 cells short of the limit, priority 7 may use all of it
-  const unsigned reserve = 16;
   unsigned cell_limit = regs.cell_limit;
-  if (level < 7) cell_limit = cell_limit > reserve ? cell_limit - reserve : 0;
-  return cells > cell_limit || frames >= regs.queue_limit;
+  if (level < 7)
+    cell_limit = cell_limit > PRIO7_RESERVE_CELLS ? cell_limit - PRIO7_RESERVE_CELLS : 0;
+  if (cells > cell_limit || frames >= regs.queue_limit) return 1;
+
+  unsigned kept_lo;
+  unsigned kept_hi;
+  int kept;
+  keep_tally(&kept_lo, &kept_hi, &kept);
+  return !kept && kept_hi + share_cells(frame_stored_len + 4) + KEEP_MARGIN_CELLS > keep_limit(level);
 }
 
 // Whether the frame buffer may lack the 16 free cells that a frame reserves at its first word.
@@ -955,11 +1005,127 @@ static int buffer_may_refuse(void) {
   return cells + RESERVE_CELLS + UNSEEN_CELLS > BUFFER_CELLS;
 }
 
+/* HELD EGRESS PORTS */
+// While the testbench holds every egress port (transmit clocks stopped, tready low on C), the
+// ports read no more than the first words of their head copies and no frame is freed. The
+// copies still predicted are then exactly the copies held, so the model decides the limits
+// itself: a refused copy counts TX_TAIL_DROP at once, and a copy that fits must leave. Lengths
+// and generated frames that the model does not pin down give each tally a range, and a decision
+// that falls inside it is counted as undecided. A test that holds its ports requires none.
+#define HEAD_READ_CELLS 1  // the transmit side may have taken the first cell of the head copy
+enum { VERDICT_FITS, VERDICT_REFUSED, VERDICT_OPEN };
+
+static int stopped[BNT_MODEL_PORTS];
+static int undecided;
+
+// A copy is charged its length in whole cells, or as a kept frame in its PTP share: the length
+// of the stored frame or of the copy, with or without its FCS.
+static void copy_cells(int stored_len, int len, int ptp, unsigned *lo, unsigned *hi) {
+  int shorter = stored_len < len ? stored_len : len;
+  int longer = stored_len > len ? stored_len : len;
+  *lo = ptp ? share_cells(shorter) : cells_of(shorter);
+  *hi = ptp ? share_cells(longer + 4) : cells_of(longer + 4);
+}
+
+static int all_stopped(void) {
+  for (int port = 0; port < BNT_MODEL_PORTS; port++)
+    if (!stopped[port]) return 0;
+  return 1;
+}
+
+// Cells and copies held on one port by PTP copies (ptp set) or by the other copies, and the
+// copies of one queue among the latter
+static void port_tally(int port, int ptp, int queue, unsigned *lo, unsigned *hi,
+                       unsigned *frames_lo, unsigned *frames_hi) {
+  const expect_list_t *list = &expects[port];
+  int level = queue & 15;
+  int transit = (queue >> 4) & 1;
+  *lo = *hi = *frames_lo = 0;
+  for (int i = 0; i < list->count; i++) {
+    const expect_t *item = &list->items[i];
+    int item_level = item->queue & 15;
+    if ((item_level == PTP_LEVEL) != ptp || item->refused) continue;
+    unsigned cells_lo;
+    unsigned cells_hi;
+    copy_cells(item->stored_len, item->len, ptp, &cells_lo, &cells_hi);
+    *lo += cells_lo;
+    *hi += cells_hi;
+    if (ptp || (((item->queue >> 4) & 1) == transit && item_level == level)) (*frames_lo)++;
+  }
+  *frames_hi = *frames_lo;
+  if (ptp && port < 2) {
+    // Generated Follow_Ups and Pdelay messages
+    unsigned generated = (unsigned)bnt_ptp_pending(port);
+    *hi += generated;
+    *frames_hi += generated;
+  }
+  if (list->count > 0) *lo = *lo > HEAD_READ_CELLS ? *lo - HEAD_READ_CELLS : 0;
+}
+
+static int held_port_verdict(int port, int len, int queue) {
+  int level = queue & 15;
+  int ptp = level == PTP_LEVEL;
+  unsigned own_lo;
+  unsigned own_hi;
+  unsigned lo;
+  unsigned hi;
+  unsigned frames_lo;
+  unsigned frames_hi;
+  copy_cells(frame_stored_len, len, ptp, &own_lo, &own_hi);
+  port_tally(port, ptp, queue, &lo, &hi, &frames_lo, &frames_hi);
+  unsigned cell_limit;
+  unsigned frame_limit;
+  if (ptp) {
+    cell_limit = PTP_SHARE_CELLS;
+    frame_limit = PTP_SHARE_FRAMES;
+  } else {
+    cell_limit = regs.cell_limit;
+    if (level < 7)
+      cell_limit = cell_limit > PRIO7_RESERVE_CELLS ? cell_limit - PRIO7_RESERVE_CELLS : 0;
+    frame_limit = regs.queue_limit;
+  }
+  int refused = lo + own_lo > cell_limit || frames_lo >= frame_limit;
+  int open = hi + own_hi > cell_limit || frames_hi >= frame_limit;
+  if (!ptp && all_stopped()) {
+    // No frame is freed, so the kept cells are exact but for the FCS
+    unsigned kept_lo;
+    unsigned kept_hi;
+    int kept;
+    keep_tally(&kept_lo, &kept_hi, &kept);
+    if (!kept) {
+      refused |= kept_lo + share_cells(frame_stored_len) > keep_limit(level);
+      open |= kept_hi + share_cells(frame_stored_len + 4) > keep_limit(level);
+    }
+  } else if (!ptp) {
+    open = 1;
+  }
+  if (refused) return VERDICT_REFUSED;
+  if (open) return VERDICT_OPEN;
+  return VERDICT_FITS;
+}
+
+void bnt_model_stop_egress(int port, int stop) {
+  if (port >= 0 && port < BNT_MODEL_PORTS) stopped[port] = stop != 0;
+}
+
+int bnt_model_undecided(void) { return undecided; }
+
 static void expect_push(int port, const uint8_t *bytes, int len, int bad, int in_port, int cls,
                         int ingress, int transit, unsigned prio, int optional, int lossy) {
   expect_list_t *list = &expects[port];
   int queue = queue_of(ingress, transit, cls, prio);
-  if (!lossy && port_may_refuse(port, len, queue)) {
+  int refused = 0;
+  if (stopped[port] && !lossy) {
+    int verdict = held_port_verdict(port, len, queue);
+    if (verdict == VERDICT_REFUSED) {
+      refused = 1;
+      lossy = 1;
+    } else if (verdict == VERDICT_OPEN) {
+      if (verbose) printf("bnt_model: port %d undecided on a copy of %d bytes\n", port, len);
+      undecided++;
+      lossy = 1;
+    }
+  } else if (!lossy && port_may_refuse(port, len, queue)) {
     if (verbose) printf("bnt_model: port %d may be full, copy of %d bytes may be dropped\n", port, len);
     lossy = 1;
   }
@@ -984,6 +1150,9 @@ static void expect_push(int port, const uint8_t *bytes, int len, int bad, int in
   item->own_at = -1;
   item->own_rank = 0;
   item->underrun = 0;
+  item->frame = frame_serial;
+  item->stored_len = frame_stored_len;
+  item->refused = refused;
   if (verbose)
     printf("bnt_model: expect port %d entry %u len %d bad %d queue %d%s%s\n", port, item->id, len,
            bad, item->queue, item->optional ? " optional" : "", lossy ? " lossy" : "");
@@ -999,6 +1168,22 @@ static void expect_remove(int port, int index) {
   memmove(&list->items[index], &list->items[index + 1],
           sizeof(expect_t) * (size_t)(list->count - index - 1));
   list->count--;
+}
+
+// Copies refused by a limit of a stopped port count now and are not awaited
+static void refused_sweep(void) {
+  for (int port = 0; port < BNT_MODEL_PORTS; port++) {
+    expect_list_t *list = &expects[port];
+    for (int i = 0; i < list->count; i++) {
+      if (!list->items[i].refused) continue;
+      if (verbose) printf("bnt_model: port %d refuses entry %u of %d bytes\n", port,
+                          list->items[i].id, list->items[i].len);
+      lossy_dropped[port]++;
+      expect_settle(&list->items[i], 0);
+      expect_remove(port, i);
+      i--;
+    }
+  }
 }
 
 // Index of the entry with this id on one port, or -1 once it has been matched
@@ -1546,6 +1731,8 @@ void bnt_model_release(int port, const uint8_t *bytes, int len, long long time_p
   request_window(port, len, time_ps);
   maybe_bad_flag = 0;
   link_unsure_flag = 0;
+  frame_serial++;
+  frame_stored_len = len;
   lre_port = port;
   if (port == BNT_MODEL_PORT_C) {
     interlink_lsdu_check(&in);
@@ -1554,6 +1741,7 @@ void bnt_model_release(int port, const uint8_t *bytes, int len, long long time_p
     ring_in(&in);
   }
   lre_port = -1;
+  refused_sweep();
 }
 
 /* DPI ENTRY POINTS */
@@ -1713,6 +1901,9 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
   in.runt = runt;
   if (!in.good) lre_cnt[port][LRE_ERRORS]++;
 
+  frame_serial++;
+  frame_stored_len = staged_len;
+
   // The node table takes the frame whatever later becomes of it
   int prp = 0;
   int takes = node_table_takes(&in, regs.mode, &prp);
@@ -1729,6 +1920,7 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
     }
   }
   if (takes) node_table_learn(&in, prp, either);
+
 
   // Follow_Ups are consumed and two-step Syncs wait for theirs
   if (bnt_model_ptp_ingress(port, bytes, staged_len, in.good, time_ps, flags)) {
@@ -1771,9 +1963,12 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
   // Whether the frame counts a copy is open when it may be dropped at admission (a lossy frame
   // that meets a full buffer), when it may be cut by a reset and so not good, and when its only
   // copy may find its egress down, so that it asks for no bit.
+  // A copy refused at a held port is known only after the frame's duplicate test, so the copy
+  // count of such a frame stays open.
   lre_port = port;
   lre_open = ((flags & BNT_MODEL_FL_LOSSY) != 0 && buffer_may_refuse()) ||
-             (flags & (BNT_MODEL_FL_LINK_UNSURE | BNT_MODEL_FL_MAYBE_BAD)) != 0;
+             (flags & (BNT_MODEL_FL_LINK_UNSURE | BNT_MODEL_FL_MAYBE_BAD)) != 0 ||
+             stopped[BNT_MODEL_PORT_A] || stopped[BNT_MODEL_PORT_B] || stopped[BNT_MODEL_PORT_C];
   if (port == BNT_MODEL_PORT_C) {
     interlink_lsdu_check(&in);
     if (in.good) interlink_in(&in);
@@ -1782,6 +1977,7 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
   }
   lre_port = -1;
   lre_open = 0;
+  refused_sweep();
   retry_pending();
   return 0;
 }
@@ -1936,11 +2132,13 @@ int bnt_model_observe(int port, int bad, int in_port, int cls, long long time_ps
   port_cnt[port][CNT_TX_FRAMES]++;
   if (bad) port_cnt[port][CNT_TX_BAD]++;
 
-  // Own supervision copies still waiting may have been held up by it
+  // Own supervision copies still waiting may have been held up by a PTP message
   if (port < 2) {
     parse_t parse;
     parse_frame(staged, staged_len, &parse);
-    if (frame_prio(&parse) == 7) bnt_model_sup_overtaken(port, staged_len);
+    if (parse.cls == BNT_CLS_PTP_EVENT || parse.cls == BNT_CLS_PTP_GENERAL ||
+        parse.cls == BNT_CLS_PDELAY)
+      bnt_model_sup_overtaken(port, staged_len);
   }
 
   int claim = bnt_model_ptp_claim(port, staged, staged_len);

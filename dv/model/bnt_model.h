@@ -65,6 +65,8 @@ int bnt_model_unmatched(int port);
 void bnt_model_dump(int port);
 int bnt_model_lre_held(void);
 int bnt_model_mode_value(void);
+void bnt_model_stop_egress(int port, int stop);
+int bnt_model_undecided(void);
 
 #ifdef __cplusplus
 }

@@ -599,6 +599,13 @@ int bnt_model_ptp_fu_open(void) { return fu_open; }
 
 int bnt_model_ptp_two_step(int port) { return port >= 0 && port < PORTS ? regs.two_step[port] : 0; }
 
+// Two-step Syncs waiting for their Follow_Up, each holding its frame in the buffer
+int bnt_model_ptp_held_frames(void) {
+  int count = 0;
+  for (int i = 0; i < HELD_MAX; i++) count += held[i].used;
+  return count;
+}
+
 // Settles the oldest Follow_Ups that a transmit reset may have dropped as dropped
 void bnt_model_ptp_fu_lost(int count) {
   for (; count > 0; count--) {

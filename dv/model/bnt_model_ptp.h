@@ -20,6 +20,7 @@ int bnt_model_ptp_tx_reset(int port);
 int bnt_model_ptp_fu_open(void);
 void bnt_model_ptp_fu_lost(int count);
 int bnt_model_ptp_two_step(int port);
+int bnt_model_ptp_held_frames(void);
 
 // Provided by the main model: runs the forwarding rules for a released two-step Sync
 void bnt_model_release(int port, const uint8_t *bytes, int len, long long time_ps, int flags);

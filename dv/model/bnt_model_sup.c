@@ -73,6 +73,7 @@ typedef struct {
   long long late_ps;
   unsigned number;  // frame of the round sequence, shared by the copies on A and B
   int optional;
+  int passed;  // a PTP message left ahead of it
 } sup_expect_t;
 
 static entry_t table[ENTRIES];
@@ -674,11 +675,16 @@ uint32_t bnt_model_sup_generated(uint32_t *extra) {
   return generated;
 }
 
-// A frame of the PTP queue or of priority 7 left ahead of the copies still predicted
+// A PTP message left ahead of the copies still predicted. The supervision queue goes ahead of
+// priority 7, and after a PTP copy the turn goes to a waiting supervision copy, so each copy
+// waits for one PTP message at most, beside the frame in transmission.
 void bnt_model_sup_overtaken(int port, int len) {
   if (port < 0 || port > 1) return;
-  for (int i = 0; i < expect_count[port]; i++)
+  for (int i = 0; i < expect_count[port]; i++) {
+    if (expects[port][i].passed) continue;
+    expects[port][i].passed = 1;
     expects[port][i].late_ps += wire_ps(last_state.speed[port], len + 24);
+  }
 }
 
 // Own supervision copies that a ring egress port may still hold

@@ -76,6 +76,11 @@ package tb_pkg;
   import "DPI-C" function void bnt_model_dump(input int port);
   import "DPI-C" function int bnt_model_lre_held();
   import "DPI-C" function int bnt_model_mode_value();
+  import "DPI-C" function void bnt_model_stop_egress(
+      input int port,
+      input int stop
+  );
+  import "DPI-C" function int bnt_model_undecided();
 
   // ---------------------------------------------------------------------------
   // CONSTANTS
