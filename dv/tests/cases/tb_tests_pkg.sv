@@ -77,6 +77,7 @@ package tb_tests_pkg;
   `include "test_tc_runt_reuse.svh"
   `include "test_reset_cover.svh"
   `include "test_pdelay_resp_drop.svh"
+  `include "test_adm_ptp_reserve.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -374,6 +375,14 @@ package tb_tests_pkg;
       end
       "pdelay_resp_drop": begin
         test_pdelay_resp_drop test = new();
+        return test;
+      end
+      "adm_ptp_reserve": begin
+        test_adm_ptp_reserve test = new(192, 64);
+        return test;
+      end
+      "adm_ptp_reserve_max": begin
+        test_adm_ptp_reserve test = new(1023, 1023);
         return test;
       end
       "irq_pins": begin
