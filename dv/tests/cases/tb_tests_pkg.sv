@@ -78,6 +78,7 @@ package tb_tests_pkg;
   `include "test_reset_cover.svh"
   `include "test_pdelay_resp_drop.svh"
   `include "test_adm_ptp_reserve.svh"
+  `include "test_sup_turn_pcp7.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -383,6 +384,10 @@ package tb_tests_pkg;
       end
       "adm_ptp_reserve_max": begin
         test_adm_ptp_reserve test = new(1023, 1023);
+        return test;
+      end
+      "sup_turn_pcp7": begin
+        test_sup_turn_pcp7 test = new();
         return test;
       end
       "irq_pins": begin
