@@ -1294,6 +1294,19 @@ Node
        to A at 30 % and PCP 7 bursts from C, and grandmasters behind C and on
        B with Syncs placed around each round start. Every Sync leaves A and
        B once and A sends one Follow_Up per Sync (design review DR-21)
+   * - ``adm_ptp_reserve``, ``adm_ptp_reserve_max``
+     - tb_node
+     - all three egress ports held while best-effort frames fill them, A up
+       to PORT_CELL_LIMIT and then every port until the kept cells refuse
+       each further copy, at the reset limits and at 1,023 for both limits.
+       Supervision frames from A, B and C arrive before and after the fill,
+       then one-step and two-step Syncs with Follow_Ups on every port and a
+       Pdelay_Req on A and B, with A in two-step egress. After the ports are
+       released every PTP message and supervision frame must leave, every
+       forwarded event message's correctionField must match the model, and
+       RX_ADM_DROP and TX_TAIL_DROP of every port must equal the model's
+       counts exactly, with no decision left undecided. The same messages
+       run through idle ports first
    * - ``nt_resume``
      - tb_node
      - a node learned from a frame that a reset may have cut leaves its node
@@ -1602,10 +1615,9 @@ of it once it has been read, so some predictions are ranges:
 
 - A frame's window opens 128 byte times before the copy ahead of it left. It
   closes 30 us plus the wire time of a maximum frame and four supervision
-  frames after the request, later by the wire time of every PTP or
-  priority-7 frame that leaves the port while the copy waits. A paced
-  round's departure under load is therefore checked only against frames of
-  lower priority and idle time on the port.
+  frames after the request, later by the wire time of one PTP message that
+  leaves the port while the copy waits. Priority-7 frames do not move it,
+  because the supervision queue goes ahead of them.
 - A port that lets go within a frame time of the end of its wait, or that
   was left out, may or may not get the next copy, which is then optional.
   An optional copy does not hold up the model's next request.
@@ -1614,10 +1626,19 @@ of it once it has been read, so some predictions are ranges:
   optional, and it counts and takes a SupSequenceNumber only once a copy of
   it leaves.
 - PTP copies are counted against their share of 32 copies and 32 cells
-  only, and other copies against QUEUE_FRAME_LIMIT and PORT_CELL_LIMIT. The
-  node's own supervision copies count one cell each. The model does not
-  hold generated PTP messages in its port queues, so it counts the PTP share
-  short by those.
+  only, and other copies against QUEUE_FRAME_LIMIT, PORT_CELL_LIMIT and the
+  kept cells, each frame counted once. The node's own supervision copies
+  are in none of these. The model does not hold generated PTP messages in
+  its port queues, so it counts the PTP share short by those. A copy that
+  may pass a limit is lossy, and its absence counts TX_TAIL_DROP.
+- While a test holds all three egress ports (transmit clocks of A and B
+  stopped, ``m_axis`` not ready), no frame is freed and each port reads at
+  most the first cell of its head copy. The model then decides every limit
+  itself from the copies it still expects: a refused copy counts
+  TX_TAIL_DROP at once and one that fits must leave. Where the length with
+  or without the FCS, the head cell or a generated PTP message could change
+  a decision, the model counts it as undecided, and such a test fails on
+  any undecided decision.
 
 ``ptp_sup_load`` runs paced rounds of 65 frames on 100 Mb/s ring ports in
 HSR-SAN, with A in two-step egress, PCP 7 transit load from B to A and PCP 7
@@ -1669,6 +1690,14 @@ received, and NODE_COUNT equals NODE_ADDED less NODE_REMOVED.
      - paced rounds with 64 proxy entries under PCP 7 load at 100 Mb/s,
        rounds that wait and merge, every Sync, Follow_Up and forwarded event
        message delivered on A and B, TX_TAIL_DROP, SUP_SENT and GEN_FRAMES
+   * - ``sup_turn_pcp7``
+     - tb_node
+     - HSR-SAN at 1 Gb/s with 64 proxied nodes, PCP 7 frames of 200 to
+       1,500 bytes from the proxied sources on C at the ring line rate, and
+       three rounds of 65 frames at a LifeCheck interval of 450 ticks of
+       1,024 cycles (1.2 ms). The frame of the node and of every proxied
+       node must leave A and B once in each interval, which is what a
+       neighbour's node table needs to keep every entry
    * - ``ring_node_table``
      - tb_ring
      - every node's table holds the others with both paths alive, a cut of

@@ -51,6 +51,7 @@ class test_sup_turn_pcp7 extends tb_test;
     int missing = 0;
     int extra = 0;
     longint worst_ps = 0;
+    int left;
 
     env.reset_all();
     env.configure(MODE_HSR_SAN);
@@ -76,7 +77,11 @@ class test_sup_turn_pcp7 extends tb_test;
     #(first_ps + ROUNDS * interval_ps - 50_000_000 - $time);
     stop = 1;
     env.reg_write(REG_SUP_CTRL, 0);
-    env.delay_ns(60_000);
+    // Load frames still queued leave before the model takes the missing ones as dropped
+    do begin
+      left = env.phy[PORT_A].out_log.size() + env.phy[PORT_B].out_log.size();
+      env.delay_ns(30_000);
+    end while (env.phy[PORT_A].out_log.size() + env.phy[PORT_B].out_log.size() != left);
     env.drain(400);
 
     // Every round complete on both rings within its interval
