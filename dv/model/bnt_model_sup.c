@@ -1,5 +1,8 @@
 #include "bnt_model_sup.h"
 
+#include "bnt_model.h"
+#include "bnt_node_regs.h"
+
 #include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -45,6 +48,7 @@ enum { CNT_SUP_SENT, CNT_SUP_RX, CNT_NODE_ADDED, CNT_NODE_REMOVED, CNT_TABLE_FUL
 #define ROUND_FRAMES 65
 #define MAX_SEGMENTS 64
 #define MAX_EXPECT 4096
+#define SUP_SHARE_COPIES 2
 
 /* STATE */
 typedef struct {
@@ -382,6 +386,12 @@ static void request(const bnt_sup_state_t *state, long long lo_ps, long long hi_
     item.len = SUP_FRAME;
     item.number = number;
     item.optional = !((certain >> port) & 1);
+    // The supervision share refuses a third copy. The node may have read a copy that the model
+    // still holds, so the refusal and its TX_TAIL_DROP are open.
+    if (expect_count[port] >= SUP_SHARE_COPIES) {
+      item.optional = 1;
+      bnt_model_dont_care((int)BNT_PORT_CNT(port, BNT_CNT_TX_TAIL_DROP));
+    }
     item.early_ps = lo_ps - TICK_SLACK_PS;
     item.late_ps = hi_ps + TICK_SLACK_PS + ROUND_QUEUE_PS + wire_ps(speed, 2100) +
                    4 * wire_ps(speed, SUP_FRAME + 24);
