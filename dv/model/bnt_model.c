@@ -929,6 +929,10 @@ static int frame_stored_len;
 // Kept cells: the frames with a copy still predicted that is not a PTP copy, each once, with
 // and without their FCS. *kept is set when the frame in hand is one of them.
 static void keep_tally(unsigned *lo, unsigned *hi, int *kept) {
+  static unsigned marked_pass[0x10000];
+  static unsigned marked_frame[0x10000];
+  static unsigned pass;
+  pass++;
   *lo = *hi = 0;
   *kept = 0;
   for (int port = 0; port < BNT_MODEL_PORTS; port++) {
@@ -936,15 +940,10 @@ static void keep_tally(unsigned *lo, unsigned *hi, int *kept) {
     for (int i = 0; i < list->count; i++) {
       const expect_t *item = &list->items[i];
       if ((item->queue & 15) == PTP_LEVEL || item->refused) continue;
-      int counted = 0;
-      for (int other = 0; other <= port && !counted; other++) {
-        const expect_list_t *before = &expects[other];
-        int end = other == port ? i : before->count;
-        for (int k = 0; k < end && !counted; k++)
-          counted = before->items[k].frame == item->frame && !before->items[k].refused &&
-                    (before->items[k].queue & 15) != PTP_LEVEL;
-      }
-      if (counted) continue;
+      unsigned slot = item->frame & 0xFFFF;
+      if (marked_pass[slot] == pass && marked_frame[slot] == item->frame) continue;
+      marked_pass[slot] = pass;
+      marked_frame[slot] = item->frame;
       if (item->frame == frame_serial) *kept = 1;
       *lo += share_cells(item->stored_len);
       *hi += share_cells(item->stored_len + 4);
