@@ -926,8 +926,8 @@ static unsigned share_cells(int bytes) { return (unsigned)bytes / CELL_BYTES + 1
 static unsigned frame_serial;
 static int frame_stored_len;
 
-// Kept cells: the frames with a copy still predicted that is not a PTP copy, each once, with
-// and without their FCS. *kept is set when the frame in hand is one of them.
+// Kept cells: the frames with a copy still predicted that is not a PTP copy, each once, by
+// their stored length. *kept is set when the frame in hand is one of them.
 static void keep_tally(unsigned *lo, unsigned *hi, int *kept) {
   static unsigned marked_pass[0x10000];
   static unsigned marked_frame[0x10000];
@@ -946,7 +946,7 @@ static void keep_tally(unsigned *lo, unsigned *hi, int *kept) {
       marked_frame[slot] = item->frame;
       if (item->frame == frame_serial) *kept = 1;
       *lo += share_cells(item->stored_len);
-      *hi += share_cells(item->stored_len + 4);
+      *hi += share_cells(item->stored_len);
     }
   }
 }
@@ -986,7 +986,7 @@ static int port_may_refuse(int port, int len, int queue) {
   unsigned kept_hi;
   int kept;
   keep_tally(&kept_lo, &kept_hi, &kept);
-  return !kept && kept_hi + share_cells(frame_stored_len + 4) + KEEP_MARGIN_CELLS > keep_limit(level);
+  return !kept && kept_hi + share_cells(frame_stored_len) + KEEP_MARGIN_CELLS > keep_limit(level);
 }
 
 // Whether the frame buffer may lack the 16 free cells that a frame reserves at its first word.
@@ -1008,23 +1008,14 @@ static int buffer_may_refuse(void) {
 // While the testbench holds every egress port (transmit clocks stopped, tready low on C), the
 // ports read no more than the first words of their head copies and no frame is freed. The
 // copies still predicted are then exactly the copies held, so the model decides the limits
-// itself: a refused copy counts TX_TAIL_DROP at once, and a copy that fits must leave. Lengths
-// and generated frames that the model does not pin down give each tally a range, and a decision
-// that falls inside it is counted as undecided. A test that holds its ports requires none.
+// itself: a refused copy counts TX_TAIL_DROP at once, and a copy that fits must leave. The head
+// copies and generated PTP messages give each tally a range, and a decision that falls inside
+// it is counted as undecided. A test that holds its ports requires none.
 #define HEAD_READ_CELLS 1  // the transmit side may have taken the first cell of the head copy
 enum { VERDICT_FITS, VERDICT_REFUSED, VERDICT_OPEN };
 
 static int stopped[BNT_MODEL_PORTS];
 static int undecided;
-
-// A copy is charged its length in whole cells, or as a kept frame in its PTP share: the length
-// of the stored frame or of the copy, with or without its FCS.
-static void copy_cells(int stored_len, int len, int ptp, unsigned *lo, unsigned *hi) {
-  int shorter = stored_len < len ? stored_len : len;
-  int longer = stored_len > len ? stored_len : len;
-  *lo = ptp ? share_cells(shorter) : cells_of(shorter);
-  *hi = ptp ? share_cells(longer + 4) : cells_of(longer + 4);
-}
 
 static int all_stopped(void) {
   for (int port = 0; port < BNT_MODEL_PORTS; port++)
@@ -1033,32 +1024,44 @@ static int all_stopped(void) {
 }
 
 // Cells and copies held on one port by PTP copies (ptp set) or by the other copies, and the
-// copies of one queue among the latter
+// copies of one queue among the latter. A copy is charged its stored length in whole cells, and
+// a PTP frame its share cells once per port. The reader may have taken the head copy out of its
+// queue and read its first cell.
 static void port_tally(int port, int ptp, int queue, unsigned *lo, unsigned *hi,
-                       unsigned *frames_lo, unsigned *frames_hi) {
+                       unsigned *frames_lo, unsigned *frames_hi, int *charged) {
   const expect_list_t *list = &expects[port];
   int level = queue & 15;
   int transit = (queue >> 4) & 1;
-  *lo = *hi = *frames_lo = 0;
+  *lo = *frames_hi = 0;
+  *charged = 0;
   for (int i = 0; i < list->count; i++) {
     const expect_t *item = &list->items[i];
     int item_level = item->queue & 15;
     if ((item_level == PTP_LEVEL) != ptp || item->refused) continue;
-    unsigned cells_lo;
-    unsigned cells_hi;
-    copy_cells(item->stored_len, item->len, ptp, &cells_lo, &cells_hi);
-    *lo += cells_lo;
-    *hi += cells_hi;
-    if (ptp || (((item->queue >> 4) & 1) == transit && item_level == level)) (*frames_lo)++;
+    if (ptp || (((item->queue >> 4) & 1) == transit && item_level == level)) (*frames_hi)++;
+    if (!ptp) {
+      *lo += cells_of(item->stored_len);
+      continue;
+    }
+    if (item->frame == frame_serial) *charged = 1;
+    int again = 0;
+    for (int k = 0; k < i && !again; k++)
+      again = list->items[k].frame == item->frame && !list->items[k].refused &&
+              (list->items[k].queue & 15) == PTP_LEVEL;
+    if (!again) *lo += share_cells(item->stored_len);
   }
-  *frames_hi = *frames_lo;
+  *hi = *lo;
+  *frames_lo = *frames_hi;
   if (ptp && port < 2) {
     // Generated Follow_Ups and Pdelay messages
     unsigned generated = (unsigned)bnt_ptp_pending(port);
     *hi += generated;
     *frames_hi += generated;
   }
-  if (list->count > 0) *lo = *lo > HEAD_READ_CELLS ? *lo - HEAD_READ_CELLS : 0;
+  if (list->count > 0) {
+    *lo = *lo > HEAD_READ_CELLS ? *lo - HEAD_READ_CELLS : 0;
+    *frames_lo = *frames_lo > 0 ? *frames_lo - 1 : 0;
+  }
 }
 
 static int held_port_verdict(int port, int len, int queue) {
@@ -1070,8 +1073,10 @@ static int held_port_verdict(int port, int len, int queue) {
   unsigned hi;
   unsigned frames_lo;
   unsigned frames_hi;
-  copy_cells(frame_stored_len, len, ptp, &own_lo, &own_hi);
-  port_tally(port, ptp, queue, &lo, &hi, &frames_lo, &frames_hi);
+  int charged;
+  (void)len;
+  port_tally(port, ptp, queue, &lo, &hi, &frames_lo, &frames_hi, &charged);
+  own_lo = own_hi = ptp ? (charged ? 0 : share_cells(frame_stored_len)) : cells_of(frame_stored_len);
   unsigned cell_limit;
   unsigned frame_limit;
   if (ptp) {
@@ -1093,7 +1098,7 @@ static int held_port_verdict(int port, int len, int queue) {
     keep_tally(&kept_lo, &kept_hi, &kept);
     if (!kept) {
       refused |= kept_lo + share_cells(frame_stored_len) > keep_limit(level);
-      open |= kept_hi + share_cells(frame_stored_len + 4) > keep_limit(level);
+      open |= kept_hi + share_cells(frame_stored_len) > keep_limit(level);
     }
   } else if (!ptp) {
     open = 1;
