@@ -231,8 +231,8 @@ Frame life
    into the egress SFD time. The MAC regenerates the FCS over what it sends.
 
 Frames from one ingress port to one egress port at one priority leave in the
-order in which they were enqueued, where the PTP queue (see `Priority`_)
-counts as a priority of its own. There is no other ordering guarantee.
+order in which they were enqueued, where the PTP queue and the supervision
+queue (see `Priority`_) each count as a priority of their own. There is no other ordering guarantee.
 
 Frame classes
 -------------
@@ -415,7 +415,7 @@ Local ingress
 Frames from ``bnt_frame_gen`` go to the egress ports that the generator asks
 for, less the ports that are disabled or down. They are always
 store-and-forward. PTP messages use the PTP queue and supervision frames the
-local queue of priority 7. To A and B they
+supervision queue of their port (see `Priority`_). To A and B they
 follow the interlink column of their mode with the own sequence number: an
 HSR tag with path 0 in DANH, HSR-SAN and HSR-PRP, or an RCT with the LAN id
 of the port in DANP. Like every injection with the own sequence number they
@@ -558,25 +558,43 @@ transit (ring-to-ring) copies go before local (interlink and generator)
 copies, and each queue is FIFO. Egress C serves its priorities in the same
 way. A frame is never preempted.
 
-Every copy of class PTP_EVENT, PTP_GENERAL or PDELAY, forwarded or
-generated, goes to the PTP queue of its egress port instead. The PTP queue
-has a transit and a local half, and its transit copies go first as in every
-priority. While its local half waits, the PTP queue sends at most four
-transit copies in a row, then one local copy, so that transit PTP load near
-the line rate cannot hold the interlink's event messages, and their
-transparent clock contexts, for as long as it lasts. Each egress port serves
-its PTP queue ahead of every priority,
-with one exception: after a PTP copy, a copy of priority 7 goes first if
-one is waiting. A PTP message therefore waits at most for the frame in
+Two kinds of copies bypass the queues of their priority:
+
+- Every copy of class PTP_EVENT, PTP_GENERAL or PDELAY, forwarded or
+  generated, goes to the PTP queue of its egress port. The PTP queue has a
+  transit and a local half, and its transit copies go first as in every
+  priority. While its local half waits, the PTP queue sends at most four
+  transit copies in a row, then one local copy, so that transit PTP load
+  near the line rate cannot hold the interlink's event messages, and their
+  transparent clock contexts, for as long as it lasts.
+- Every copy of a supervision frame from the local ingress (the node's own
+  frame or one of a proxied node) goes to the supervision queue of its ring
+  port. Supervision frames forwarded from the ring and user frames of PCP 7
+  stay in the queues of priority 7.
+
+A ring egress picks its next copy in this order:
+
+1. the PTP queue, unless the previous copy came from the PTP queue and the
+   supervision queue or a queue of priority 7 holds a copy;
+2. the supervision queue;
+3. priority 7 transit, then priority 7 local;
+4. priorities 6 to 0, transit before local in each.
+
+Egress C has no supervision queue and uses the same order without it.
+
+After a PTP copy, the turn therefore goes to a waiting supervision frame
+first and to priority 7 next. A PTP message waits at most for the frame in
 transmission and, for each PTP message queued before it, one more frame of
-priority 7. A source that floods PTP-class frames can hold off priorities
-0 to 6, as a flood of priority 7 can, but takes at most every other frame
-from priority 7, so supervision frames still leave. Only priority 7 takes
-turns with the PTP queue. Turns with long best-effort frames would cut the
-PTP rate to one message per frame, and every queued event message keeps its
-transparent clock context.
-Supervision frames and user frames of PCP 7 stay in the queues of priority
-7 and never enter the PTP queue.
+the supervision queue or of priority 7. Only these queues take turns with
+the PTP queue. Turns with long best-effort frames would cut the PTP rate to
+one message per frame, and every queued event message keeps its transparent
+clock context.
+
+A supervision frame of the node waits at most for the frame in transmission
+and one PTP message, whatever the load of priority 7 (see `Sending`_). A
+source that floods PTP-class frames can hold off priorities 0 to 6, as a
+flood of priority 7 can, but takes at most every other frame from the
+supervision queue and priority 7 together.
 
 Egress frame content
 --------------------
@@ -770,13 +788,65 @@ read C and cell-link maintenance. That is 384 MB/s per client, against
 Admission and limits
 --------------------
 
+The buffer sets cells aside for three kinds of holder that must never find
+it full: the open reservation of every writer, the PTP share of every egress
+port and the supervision share of both ring ports. Frames of every other
+kind can keep only a fixed number of cells between them (``KEEP_CELLS``),
+whatever the port limits say. The cells are split as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - Holder
+     - Cells
+     - Bound
+   * - Open reservations, four writers (A, B, C, local)
+     - 64
+     - 4 x 16
+   * - PTP shares, three egress ports
+     - 96
+     - 3 x ``PTP_SHARE_CELLS``
+   * - Supervision shares, two ring ports
+     - 4
+     - 2 x ``SUP_SHARE_COPIES`` of one cell
+   * - Kept frames
+     - 256
+     - ``KEEP_CELLS``
+   * - Frames in flight
+     - 92
+     - the rest of 512
+
+Frames in flight are those that hold cells but are neither kept nor charged
+to a share: a frame between its end and the charge of its first copy, a
+frame read only by a cut-through copy or waiting for a copy under the hold
+rule, a two-step Sync held for its Follow_Up, a frame whose copies were all
+refused, and a PTP or supervision frame whose copies have been read, each
+until it is freed. The figure of 92 cells is argued from the pipelines (a
+writer ends at most one frame per 64 core cycles, and a frame end is
+decided and a frame freed within a few hundred), not proved.
+
 - At the first word of a frame the ingress port reserves 16 free cells (one
-  maximum frame of 2,048 bytes). If they are not free, the frame is dropped
-  whole and counts RX_ADM_DROP. The unused part of the reservation is
-  returned at the frame end.
+  maximum frame of 2,048 bytes). The unused part of the reservation is
+  returned at the frame end. If 16 cells are not free, the frame is dropped
+  whole and counts RX_ADM_DROP. The split above keeps 16 cells free for
+  every writer at all times, so this drop does not occur, and an assertion
+  checks in every run that every writer's reservation is covered.
+- A frame is kept from the charge of its first store-and-forward copy that
+  is neither a PTP copy nor a copy of a supervision frame from the local
+  ingress, until the frame is freed (its cells are back on the free list
+  after its last reference). The kept cells are the cells of the kept
+  frames, each frame counted once however many copies it has. A frame
+  takes its length rounded up to whole cells.
+- Such a copy of a frame that is not kept yet is refused when the kept
+  cells and the frame's cells would together exceed ``KEEP_CELLS`` (256),
+  or 240 for a copy of priority 0 to 6 (see the priority-7 reserve below).
+  A copy of a frame that is already kept adds no cells and is never refused
+  by this rule. A cut-through copy is never charged.
 - QUEUE_FRAME_LIMIT (64 after reset) limits the copies in each egress
   queue. Each egress port has sixteen queues, one per priority and per
-  transit or local, beside its PTP queue.
+  transit or local, beside its PTP queue and, on A and B, its supervision
+  queue.
 - PORT_CELL_LIMIT (192 after reset) limits the cells held by the
   store-and-forward copies queued to one egress port. A cell shared by
   copies to two ports counts for each. A copy is charged its length rounded
@@ -786,15 +856,23 @@ Admission and limits
   together exceed the limit. A limit lowered below the present occupancy
   drops nothing already queued, so it refuses new copies until enough
   cells have been read.
+- A copy is made only when every rule that applies to it admits it.
+  QUEUE_FRAME_LIMIT, PORT_CELL_LIMIT and the kept cells do not apply to PTP
+  copies or to copies of supervision frames from the local ingress, which
+  have their shares instead (see `PTP share`_ and `Sending`_).
+
+No PTP message and no supervision frame of the node is therefore ever
+dropped at admission, and their copies are refused only by their own
+shares, for every value of QUEUE_FRAME_LIMIT and PORT_CELL_LIMIT.
 
 The last 16 cells of PORT_CELL_LIMIT (one maximum frame,
 ``PRIO7_RESERVE_CELLS``) are a reserve for priority 7, that is
-supervision frames and user frames of PCP 7 (PTP messages have their own
-share, see `PTP share`_). A store-and-forward copy of priority 0 to 6 is
-refused when the cells of its port would exceed PORT_CELL_LIMIT minus the
-reserve, while a copy of priority 7 may fill the port up to
-PORT_CELL_LIMIT. Without the reserve, best-effort copies could fill a port
-and have a supervision frame tail dropped.
+supervision frames forwarded from the ring and user frames of PCP 7. A
+store-and-forward copy of priority 0 to 6 is refused when the cells of its
+port would exceed PORT_CELL_LIMIT minus the reserve, while a copy of
+priority 7 may fill the port up to PORT_CELL_LIMIT. The kept cells have
+the same reserve of 16 cells. Without the reserves, best-effort copies could
+fill a port or the buffer and have a supervision frame tail dropped.
 
 - Cells held by priority 7 count against the lower priorities as well.
   While PORT_CELL_LIMIT is not lowered under traffic, priorities 0 to 6
@@ -817,28 +895,26 @@ PTP share
 The PTP queue of each egress port has its own share, which no other copy
 can use. It admits a copy while its two halves together hold fewer than
 ``PTP_QUEUE_FRAMES`` (32) copies and while its store-and-forward copies,
-this one included, hold at most ``PTP_SHARE_CELLS`` (32) cells. A copy is charged as for
-PORT_CELL_LIMIT, from its reservation until it has been read. The share is
-fixed. QUEUE_FRAME_LIMIT and PORT_CELL_LIMIT do not apply to PTP copies,
-and PTP copies are not counted in them, so supervision frames and user
-frames of PCP 7 can fill their queues and the priority-7 reserve without
-taking any room from PTP messages. A PTP copy refused by the share counts
-TX_TAIL_DROP like any other.
+this one included, hold at most ``PTP_SHARE_CELLS`` (32) cells. A copy is
+charged as for PORT_CELL_LIMIT, from its reservation until it has been read.
+The share is fixed. PTP copies are not counted in QUEUE_FRAME_LIMIT,
+PORT_CELL_LIMIT or the kept cells, so other frames can fill their queues,
+their port limits and the kept cells without taking any room from PTP
+messages. A PTP copy refused by the share counts TX_TAIL_DROP like any
+other.
+
+The share is a true reservation. Its cells are set aside in the split of
+`Admission and limits`_, so a PTP frame always finds its 16 cells at its
+first word, and its copies find their cells within the share whatever the
+load of other frames.
 
 Because the PTP queue goes ahead of priorities 0 to 6 and gets at least
-every other frame against priority 7, a port running at line rate with
-supervision and PCP 7 load still sends its PTP messages as long as they
-take less than half of the line rate, and the share only has
-to hold the PTP messages that arrive during a few frame times. Each
-generated or forwarded PTP message of up to 128 bytes takes one cell.
-
-The share is a bound per port, not a reservation of free cells. A frame,
-PTP or not, is still dropped at admission (RX_ADM_DROP) when the buffer has
-no 16 free cells at its first word. With the reset limits this is possible
-only when the egress ports are congested together, because 3 x 192 cells
-of PORT_CELL_LIMIT, 3 x 32 cells of PTP share and 4 x 16 cells of open
-reservations exceed the 512 cells of the buffer. Software that must rule it
-out keeps 3 x PORT_CELL_LIMIT at or below 352 cells.
+every other frame against the supervision queue and priority 7, a port
+running at line rate with supervision and PCP 7 load still sends its PTP
+messages as long as they take less than half of the line rate, and the
+share only has to hold the PTP messages that arrive during a few frame
+times. Each generated or forwarded PTP message of up to 128 bytes takes one
+cell.
 
 Cut-through reads and stall timeout
 -----------------------------------
@@ -2141,17 +2217,35 @@ below).
   ingress held by each ring egress port, from their reservation until their
   last word has been read, or until they are cancelled or flushed. It shows
   a port that holds one on ``o_sup_held``.
+- Each ring port admits a copy of a supervision frame from the local
+  ingress while it holds fewer than ``SUP_SHARE_COPIES`` (2) of them. This
+  is the supervision share. A copy it refuses counts TX_TAIL_DROP. The
+  pacing keeps at most one copy per port, and a second only after the wait
+  for a held port below, so the share never refuses a copy while the port
+  drains. A supervision frame is at most one cell long.
 
 A round therefore sends one frame at a time, at the rate at which the slower
 of A and B drains it: 65 frames take about 0.5 ms at 100 Mb/s and 4.7 ms
 at 10 Mb/s. A port that is down or disabled gets no copy and does not slow
-the round. A reservation later than the settle time lets the round run one
-frame ahead, which the pacing then takes up again. The first frame of a
-round that was waiting for the previous round can follow that round's last
-frame without waiting. Interlink frames of PCP 7 share the local queue of
-priority 7 with supervision frames, so under their load each supervision
-frame waits behind them and a round can outlast its LifeCheck interval. The
-next round then waits as described above.
+the round. The first frame of a round that was waiting for the previous
+round can follow that round's last frame without waiting.
+
+The forwarding engine reserves every copy of a generated supervision frame
+within ``SUP_SETTLE_CYCLES`` core cycles after the frame's end record, that
+is early enough for the copy to show on ``o_sup_held`` before the
+generator lets go of the frame. An assertion checks this bound in every
+run.
+
+Copies of generated supervision frames wait in the supervision queue of
+their port, which goes ahead of priority 7 (see `Priority`_). Each frame
+therefore waits at its port at most for the frame in transmission and one
+PTP message, whatever the load of priority 7 or lower priorities, and a
+round of n frames ends within n times the sum of a maximum frame time, a
+PTP message time, its own frame time and the generation and settle time,
+at the slower of the ring ports that take it. With user frames of up to
+1,522 bytes, 65 frames take at most about 1 ms at 1 Gb/s and 10 ms at
+100 Mb/s. A round that still outlasts its LifeCheck interval delays the
+next one as described above.
 
 A port that still holds a copy is waited for at most 2^16, 2^19 or 2^22
 core cycles (about 0.17, 1.4 or 11 ms) at 1000, 100 or 10 Mb/s, which is
