@@ -811,20 +811,38 @@ whatever the port limits say. The cells are split as follows:
      - 4
      - 2 x ``SUP_SHARE_COPIES`` of one cell
    * - Kept frames
-     - 256
+     - 224
      - ``KEEP_CELLS``
    * - Frames in flight
-     - 92
+     - 124
      - the rest of 512
 
-Frames in flight are those that hold cells but are neither kept nor charged
-to a share: a frame between its end and the charge of its first copy, a
-frame read only by a cut-through copy or waiting for a copy under the hold
-rule, a two-step Sync held for its Follow_Up, a frame whose copies were all
-refused, and a PTP or supervision frame whose copies have been read, each
-until it is freed. The figure of 92 cells is argued from the pipelines (a
-writer ends at most one frame per 64 core cycles, and a frame end is
-decided and a frame freed within a few hundred), not proved.
+Frames in flight hold cells but are neither kept nor charged to a share.
+We allow for them as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Frames in flight
+     - Cells
+   * - The last frame of each writer from its end until its copies are
+       charged, or until its cut-through copy has been read and the frame
+       freed
+     - 64 (4 x 16)
+   * - Frames of the two parked copies of the hold rule
+     - 32 (2 x 16)
+   * - Two-step Syncs held for their Follow_Up, one cell each
+     - 8
+   * - Frames whose copies were all refused or have all been read, on
+       their way to the free list
+     - 20
+
+The first row holds because a writer ends at most one frame per 64 core
+cycles and a frame end is decided within far fewer. The last row holds
+because the free list takes back one frame every 16 to 24 core cycles. Both
+are argued from the pipelines, not proved. A held two-step Sync longer than
+one cell (128 bytes) takes more than its row allows.
 
 - At the first word of a frame the ingress port reserves 16 free cells (one
   maximum frame of 2,048 bytes). The unused part of the reservation is
@@ -839,8 +857,8 @@ decided and a frame freed within a few hundred), not proved.
   frames, each frame counted once however many copies it has. A frame
   takes its length rounded up to whole cells.
 - Such a copy of a frame that is not kept yet is refused when the kept
-  cells and the frame's cells would together exceed ``KEEP_CELLS`` (256),
-  or 240 for a copy of priority 0 to 6 (see the priority-7 reserve below).
+  cells and the frame's cells would together exceed ``KEEP_CELLS`` (224),
+  or 208 for a copy of priority 0 to 6 (see the priority-7 reserve below).
   A copy of a frame that is already kept adds no cells and is never refused
   by this rule. A cut-through copy is never charged.
 - QUEUE_FRAME_LIMIT (64 after reset) limits the copies in each egress
@@ -861,9 +879,10 @@ decided and a frame freed within a few hundred), not proved.
   copies or to copies of supervision frames from the local ingress, which
   have their shares instead (see `PTP share`_ and `Sending`_).
 
-No PTP message and no supervision frame of the node is therefore ever
-dropped at admission, and their copies are refused only by their own
-shares, for every value of QUEUE_FRAME_LIMIT and PORT_CELL_LIMIT.
+While the frames in flight stay within their allowance, no frame is
+dropped at admission, and the copies of PTP messages and of the node's
+supervision frames are refused only by their own shares, for every value of
+QUEUE_FRAME_LIMIT and PORT_CELL_LIMIT.
 
 The last 16 cells of PORT_CELL_LIMIT (one maximum frame,
 ``PRIO7_RESERVE_CELLS``) are a reserve for priority 7, that is
