@@ -842,7 +842,7 @@ The first row holds because a writer ends at most one frame per 64 core
 cycles and a frame end is decided within far fewer. The last row holds
 because the free list takes back one frame every 16 to 24 core cycles. Both
 are argued from the pipelines, not proved. A held two-step Sync longer than
-one cell (128 bytes) takes more than its row allows.
+127 bytes takes more than its row allows.
 
 - At the first word of a frame the ingress port reserves 16 free cells (one
   maximum frame of 2,048 bytes). The unused part of the reservation is
@@ -854,8 +854,10 @@ one cell (128 bytes) takes more than its row allows.
   is neither a PTP copy nor a copy of a supervision frame from the local
   ingress, until the frame is freed (its cells are back on the free list
   after its last reference). The kept cells are the cells of the kept
-  frames, each frame counted once however many copies it has. A frame
-  takes its length rounded up to whole cells.
+  frames, each frame counted once however many copies it has. A kept frame
+  counts its length divided by 128, rounded down, plus one cell. This is
+  never less than the cells it occupies, because a frame whose length is a
+  multiple of 8 bytes can end with an empty word.
 - Such a copy of a frame that is not kept yet is refused when the kept
   cells and the frame's cells would together exceed ``KEEP_CELLS`` (224),
   or 208 for a copy of priority 0 to 6 (see the priority-7 reserve below).
@@ -915,7 +917,8 @@ The PTP queue of each egress port has its own share, which no other copy
 can use. It admits a copy while its two halves together hold fewer than
 ``PTP_QUEUE_FRAMES`` (32) copies and while its store-and-forward copies,
 this one included, hold at most ``PTP_SHARE_CELLS`` (32) cells. A copy is
-charged as for PORT_CELL_LIMIT, from its reservation until it has been read.
+charged its length divided by 128, rounded down, plus one cell (as a kept
+frame), from its reservation until it has been read.
 The share is fixed. PTP copies are not counted in QUEUE_FRAME_LIMIT,
 PORT_CELL_LIMIT or the kept cells, so other frames can fill their queues,
 their port limits and the kept cells without taking any room from PTP
@@ -932,7 +935,7 @@ every other frame against the supervision queue and priority 7, a port
 running at line rate with supervision and PCP 7 load still sends its PTP
 messages as long as they take less than half of the line rate, and the
 share only has to hold the PTP messages that arrive during a few frame
-times. Each generated or forwarded PTP message of up to 128 bytes takes one
+times. Each generated or forwarded PTP message of up to 127 bytes takes one
 cell.
 
 Cut-through reads and stall timeout
@@ -2237,11 +2240,12 @@ below).
   last word has been read, or until they are cancelled or flushed. It shows
   a port that holds one on ``o_sup_held``.
 - Each ring port admits a copy of a supervision frame from the local
-  ingress while it holds fewer than ``SUP_SHARE_COPIES`` (2) of them. This
-  is the supervision share. A copy it refuses counts TX_TAIL_DROP. The
+  ingress of at most 127 bytes while it holds fewer than
+  ``SUP_SHARE_COPIES`` (2) of them. This is the supervision share, and each
+  of its copies takes one cell. A copy it refuses counts TX_TAIL_DROP. The
   pacing keeps at most one copy per port, and a second only after the wait
-  for a held port below, so the share never refuses a copy while the port
-  drains. A supervision frame is at most one cell long.
+  for a held port below, so the share never refuses a generated supervision
+  frame while the port drains.
 
 A round therefore sends one frame at a time, at the rate at which the slower
 of A and B drains it: 65 frames take about 0.5 ms at 100 Mb/s and 4.7 ms
