@@ -559,6 +559,40 @@ module bnt_fwd
   a_cut_ready_b :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cut_ready[PORT_B] |-> event_ready && !cut_valid[PORT_A]);
+
+  // SUPERVISION PACING BOUND
+  // The generator lets go of a supervision frame 129 cycles after its end record reaches
+  // this unit, and the buffer shows a copy two cycles after its request, so every copy of
+  // a generated supervision frame must be requested within SUP_SETTLE_CYCLES of the record.
+  localparam int SUP_SETTLE_CYCLES = 128;  // the frame generator's settle time
+
+  longint  pace_cycle;
+  handle_t pace_local_handle;
+  longint  pace_end_cycle    [NUM_CELLS];
+  logic    pace_late;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pace_cycle <= 0;
+    end else begin
+      pace_cycle <= pace_cycle + 1;
+      if (i_wr_admit[PORT_LOCAL]) begin
+        pace_local_handle <= i_wr_handle[PORT_LOCAL];
+      end
+      if (i_eof_valid[PORT_LOCAL]) begin
+        pace_end_cycle[pace_local_handle] <= pace_cycle;
+      end
+    end
+  end
+
+  assign pace_late = o_rsv_valid && (o_rsv_req.desc.cls == CLASS_SUPERVISION)
+      && (o_rsv_req.desc.in_port == PORT_LOCAL) && (o_rsv_req.port != PORT_C)
+      && (pace_cycle - pace_end_cycle[o_rsv_req.desc.handle] >= longint'(SUP_SETTLE_CYCLES));
+
+  a_sup_settle_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pace_late)
+  else $error("supervision copy of frame %0d requested %0d cycles after its end record",
+              o_rsv_req.desc.handle, pace_cycle - pace_end_cycle[o_rsv_req.desc.handle]);
 `endif
 
 endmodule
