@@ -224,7 +224,8 @@ Frame life
    frame test-and-set their bits and are enqueued if the bit was clear and
    the queue admits them. The interlink delivery is decided here too. The
    writer reference is then dropped, and the frame is freed when every
-   queued copy has been sent.
+   copy, cut-through copies included, has been read, cancelled or
+   flushed.
 6. ``bnt_tx_path`` reads the cells, applies the edit command and passes the
    words on. A ring transmit MAC starts the preamble once two words are
    queued in its FIFO and sends a start event back, which the core turns
@@ -583,18 +584,27 @@ A ring egress picks its next copy in this order:
 Egress C has no supervision queue and uses the same order without it.
 
 After a PTP copy, the turn therefore goes to a waiting supervision frame
-first and to priority 7 next. A PTP message waits at most for the frame in
-transmission and, for each PTP message queued before it, one more frame of
-the supervision queue or of priority 7. Only these queues take turns with
-the PTP queue. Turns with long best-effort frames would cut the PTP rate to
-one message per frame, and every queued event message keeps its transparent
-clock context.
+first and to priority 7 next. A cut-through PTP copy passes through the PTP
+queue and counts as a PTP copy here. A cut-through copy is made only on an
+idle egress, so it never passes a queued copy. Only the supervision queue
+and priority 7 take turns with the PTP queue. Turns with long best-effort
+frames would cut the PTP rate to one message per frame, and every queued
+event message keeps its transparent clock context.
+
+A PTP message waits at most for the frame in transmission and, for each PTP
+copy sent ahead of it, that copy and one frame of the supervision queue or
+priority 7. The copies sent ahead of a transit message are the transit
+copies queued before it. Ahead of a local message go the local copies
+queued before it and, for each of these and for the message itself, at
+most four transit copies.
 
 A supervision frame of the node waits at most for the frame in transmission
-and one PTP message, whatever the load of priority 7 (see `Sending`_). A
-source that floods PTP-class frames can hold off priorities 0 to 6, as a
-flood of priority 7 can, but takes at most every other frame from the
-supervision queue and priority 7 together.
+and one PTP message, whatever the load of priority 7 (see `Sending`_).
+Supervision frames forwarded from the ring wait in priority 7 transit, ahead
+of interlink load but behind earlier transit frames of PCP 7, and are
+admitted like any of them. A source that floods PTP-class frames can hold
+off priorities 0 to 6, as a flood of priority 7 can, but takes at most every
+other frame from the supervision queue and priority 7 together.
 
 Egress frame content
 --------------------
@@ -834,30 +844,49 @@ We allow for them as follows:
      - 32 (2 x 16)
    * - Two-step Syncs held for their Follow_Up, one cell each
      - 8
-   * - Frames whose copies were all refused or have all been read, on
-       their way to the free list
+   * - Frames that are not kept and not held by a share, whose copies were
+       all refused or have all been read, on their way to the free list
      - 20
 
-The first row holds because a writer ends at most one frame per 64 core
-cycles and a frame end is decided within far fewer. The last row holds
-because the free list takes back one frame every 16 to 24 core cycles. Both
-are argued from the pipelines, not proved. A held two-step Sync longer than
-127 bytes takes more than its row allows.
+The rows are argued from the pipelines, not proved. A writer ends at most
+one frame per 64 core cycles at the rates below, and a frame end is decided
+within far fewer. The eight held slots of the transparent clock bound the
+held Syncs, and the free list takes back one frame every 16 to 24 core
+cycles. The allowance can be exceeded, and a writer can then find fewer
+than 16 free cells at its first word, in these cases:
+
+- a held two-step Sync longer than 127 bytes;
+- frame ends faster than the free list takes frames back for long, such as
+  runts on both ring ports at 1 Gb/s together with interlink frames of
+  fewer than 8 words back to back;
+- frames that end while the duplicate table flushes in a mode transition,
+  for up to about 4,110 core cycles, and wait undecided.
+
+Every frame fits its reservation. A ring frame of more than 2,048 bytes on
+the wire and an interlink frame of more than 2,038 bytes end as
+RX_OVERSIZE, so a good frame is stored in at most 256 words, an empty end
+word included, and its kept or share charge is at most 16 cells. A writer
+discards the words of a longer frame past its 16th cell and marks the frame
+bad.
 
 - At the first word of a frame the ingress port reserves 16 free cells (one
   maximum frame of 2,048 bytes). The unused part of the reservation is
   returned at the frame end. If 16 cells are not free, the frame is dropped
-  whole and counts RX_ADM_DROP. The split above keeps 16 cells free for
-  every writer at all times, so this drop does not occur, and an assertion
-  checks in every run that every writer's reservation is covered.
+  whole and counts RX_ADM_DROP. While the frames in flight stay within
+  their allowance, the split above keeps 16 cells free for every writer at
+  all times and this drop does not occur. An assertion checks in every run
+  that no frame is dropped at admission.
 - A frame is kept from the charge of its first store-and-forward copy that
   is neither a PTP copy nor a copy of a supervision frame from the local
   ingress, until the frame is freed (its cells are back on the free list
   after its last reference). The kept cells are the cells of the kept
   frames, each frame counted once however many copies it has. A kept frame
-  counts its length divided by 128, rounded down, plus one cell. This is
-  never less than the cells it occupies, because a frame whose length is a
-  multiple of 8 bytes can end with an empty word.
+  counts its stored length divided by 128, rounded down, plus one cell.
+  This is never less than the cells it occupies, because a frame whose
+  length is a multiple of 8 bytes can end with an empty word. The stored
+  length is the frame as written into the buffer, without the FCS of a
+  ring frame, and every copy of the frame carries it, whatever its egress
+  edits.
 - Such a copy of a frame that is not kept yet is refused when the kept
   cells and the frame's cells would together exceed ``KEEP_CELLS`` (224),
   or 208 for a copy of priority 0 to 6 (see the priority-7 reserve below).
@@ -869,8 +898,11 @@ are argued from the pipelines, not proved. A held two-step Sync longer than
   queue.
 - PORT_CELL_LIMIT (192 after reset) limits the cells held by the
   store-and-forward copies queued to one egress port. A cell shared by
-  copies to two ports counts for each. A copy is charged its length rounded
-  up to whole cells from its reservation until it has been read.
+  copies to two ports counts for each. A copy is charged its stored length
+  rounded up to whole cells from its reservation until it has been read,
+  cancelled or flushed. A copy counts in QUEUE_FRAME_LIMIT from its
+  reservation until it leaves its queue for the reader, or is cancelled or
+  flushed.
 - A copy refused by a limit is not made and counts TX_TAIL_DROP of its
   egress port. A copy is refused when the port's cells and its own would
   together exceed the limit. A limit lowered below the present occupancy
@@ -880,6 +912,11 @@ are argued from the pipelines, not proved. A held two-step Sync longer than
   QUEUE_FRAME_LIMIT, PORT_CELL_LIMIT and the kept cells do not apply to PTP
   copies or to copies of supervision frames from the local ingress, which
   have their shares instead (see `PTP share`_ and `Sending`_).
+- The buffer decides one copy per core cycle, in the order in which the
+  forwarding engine asks for them, which is the order of its commit
+  pipeline. A decision sees every copy decided before it and every release
+  of an earlier cycle (a read, cancel, flush or free), but not a release of
+  its own cycle.
 
 While the frames in flight stay within their allowance, no frame is
 dropped at admission, and the copies of PTP messages and of the node's
@@ -916,9 +953,12 @@ PTP share
 The PTP queue of each egress port has its own share, which no other copy
 can use. It admits a copy while its two halves together hold fewer than
 ``PTP_QUEUE_FRAMES`` (32) copies and while its store-and-forward copies,
-this one included, hold at most ``PTP_SHARE_CELLS`` (32) cells. A copy is
-charged its length divided by 128, rounded down, plus one cell (as a kept
-frame), from its reservation until it has been read.
+this one included, hold at most ``PTP_SHARE_CELLS`` (32) cells. Its copies
+count from their reservation until they leave the queue for the reader, or
+are cancelled or flushed. Its cells are charged per frame, like the kept
+cells: a frame counts its stored length divided by 128, rounded down, plus
+one cell, once per port however often it is asked for there, from the
+reservation of its first PTP copy to that port until the frame is freed.
 The share is fixed. PTP copies are not counted in QUEUE_FRAME_LIMIT,
 PORT_CELL_LIMIT or the kept cells, so other frames can fill their queues,
 their port limits and the kept cells without taking any room from PTP
@@ -932,11 +972,11 @@ load of other frames.
 
 Because the PTP queue goes ahead of priorities 0 to 6 and gets at least
 every other frame against the supervision queue and priority 7, a port
-running at line rate with supervision and PCP 7 load still sends its PTP
-messages as long as they take less than half of the line rate, and the
-share only has to hold the PTP messages that arrive during a few frame
-times. Each generated or forwarded PTP message of up to 127 bytes takes one
-cell.
+running at line rate with supervision and PCP 7 load still sends one PTP
+message per maximum frame time plus PTP message time (about 13 us at 1 Gb/s
+with frames of 1,522 bytes). As long as PTP messages arrive no faster, the
+share only has to hold those that arrive during a few frame times. Each
+generated or forwarded PTP message of up to 127 bytes takes one cell.
 
 Cut-through reads and stall timeout
 -----------------------------------
@@ -2244,8 +2284,10 @@ below).
   ``SUP_SHARE_COPIES`` (2) of them. This is the supervision share, and each
   of its copies takes one cell. A copy it refuses counts TX_TAIL_DROP. The
   pacing keeps at most one copy per port, and a second only after the wait
-  for a held port below, so the share never refuses a generated supervision
-  frame while the port drains.
+  for a held port below or when a round starts while the previous round's
+  last frame is still held. The share therefore refuses a generated
+  supervision frame only when rounds fall due faster than the port drains
+  them, that is when LIFE_CHECK is below the round time given below.
 
 A round therefore sends one frame at a time, at the rate at which the slower
 of A and B drains it: 65 frames take about 0.5 ms at 100 Mb/s and 4.7 ms
@@ -2253,22 +2295,42 @@ at 10 Mb/s. A port that is down or disabled gets no copy and does not slow
 the round. The first frame of a round that was waiting for the previous
 round can follow that round's last frame without waiting.
 
-The forwarding engine reserves every copy of a generated supervision frame
-within ``SUP_SETTLE_CYCLES`` core cycles after the frame's end record, that
-is early enough for the copy to show on ``o_sup_held`` before the
-generator lets go of the frame. An assertion checks this bound in every
-run.
+The forwarding engine asks for every copy of a generated supervision frame
+less than ``SUP_SETTLE_CYCLES`` core cycles after the frame's end record
+reaches it (one cycle after the generator writes the last word). The copy
+then shows on ``o_sup_held`` no later than the cycle in which the generator
+lets go of the frame, so the pacing never runs a frame ahead. An assertion
+in the forwarding engine checks this bound in every run.
 
 Copies of generated supervision frames wait in the supervision queue of
 their port, which goes ahead of priority 7 (see `Priority`_). Each frame
 therefore waits at its port at most for the frame in transmission and one
 PTP message, whatever the load of priority 7 or lower priorities, and a
 round of n frames ends within n times the sum of a maximum frame time, a
-PTP message time, its own frame time and the generation and settle time,
-at the slower of the ring ports that take it. With user frames of up to
-1,522 bytes, 65 frames take at most about 1 ms at 1 Gb/s and 10 ms at
-100 Mb/s. A round that still outlasts its LifeCheck interval delays the
-next one as described above.
+PTP message time, its own frame time and the generation and settle time
+(about 0.7 us), at the slower of the ring ports that take it. With frames
+and PTP messages of the largest stored length, this is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Slower ring port
+     - 65 frames take at most
+     - Smallest LIFE_CHECK (ticks of 1 ms)
+   * - 1000 Mb/s
+     - 2.3 ms
+     - 3
+   * - 100 Mb/s
+     - 22 ms
+     - 23
+   * - 10 Mb/s
+     - 220 ms
+     - 221
+
+With user frames of at most 1,522 bytes and PTP messages of at most 127
+bytes, 65 frames take at most about 1.0 ms at 1 Gb/s. A round that still
+outlasts its LifeCheck interval delays the next one as described above.
 
 A port that still holds a copy is waited for at most 2^16, 2^19 or 2^22
 core cycles (about 0.17, 1.4 or 11 ms) at 1000, 100 or 10 Mb/s, which is
