@@ -17,13 +17,21 @@ The transparent clock's context reuse rule and shared read port, the
 per-entry copy counts of the duplicate table, and the PTP queue with its
 share and the pacing of supervision rounds changed the architecture. They
 were reviewed the same way before their RTL, by a reviewer who saw only the
-requirements and those sections (DR-27 to DR-37). DR-36 has no fix in the
-RTL and stands in the README's known issues.
+requirements and those sections (DR-27 to DR-37). DR-36 had no fix in the
+RTL until the buffer split of DR-40.
 
 DR-38 and DR-39 were not found by a review. The residence runs found the
 first on the merged RTL, and a bounded proof of the context table found the
 second. They are kept here because each changed a section of the
 specification.
+
+DR-40 to DR-42 are the faults that led to the buffer split with kept cells,
+the supervision queue and the pacing assertion. The changed sections
+(Priority, Admission and limits, PTP share and Sending) were reviewed the
+same way before their RTL, by a reviewer who saw only the requirements and
+those sections (DR-43 to DR-57). Where a row has no fix, it says why, and
+the limits it leaves stand in the specification and the README's known
+issues.
 
 Each row names the tests, models and runs of the Bitternut-HSR test plan
 that cover it, by the names used there. A name marked planned has no test
@@ -408,3 +416,144 @@ yet.
      - medium
      - C is served ahead of the ring ports.
      - ``ctx_spacing``
+   * - DR-40
+     - With the reset limits, three egress ports of 192 cells, three PTP
+       shares of 32 and four open reservations of 16 add up to 736 cells
+       against 512, so with all three egress ports congested a PTP message
+       is dropped at admission.
+     - high
+     - The buffer sets aside the four writers' reservations, the PTP shares
+       and the supervision shares. Other frames keep at most KEEP_CELLS
+       (224), counted once per frame until it is freed, whatever the port
+       limits, and the rest is an allowance for frames in flight.
+     - ``adm_ptp_reserve``, ``adm_ptp_reserve_max``, ``bqm_unit``
+       (congested phases), ``a_no_adm_drop``, ``a_keep_bound``
+   * - DR-41
+     - Under PCP 7 load from the interlink, the node's supervision frames
+       wait in the local queue of priority 7, so a round of 65 frames
+       outlasts its LifeCheck interval and neighbours age the node out.
+     - high
+     - Supervision frames of the local ingress use a supervision queue on A
+       and B, served ahead of priority 7 and in the turn after a PTP copy,
+       with a share of two copies per port.
+     - ``sup_turn_pcp7``, ``ptp_sup_load``, ``bqm_unit``, ``a_sup_turn``
+   * - DR-42
+     - A forwarding engine that asks for a supervision copy after the
+       generator lets go of the frame lets a round run one frame ahead, and
+       no check sees it.
+     - low
+     - The bound is stated from the end record, and an assertion checks it
+       in every run.
+     - ``a_sup_settle_bound``, ``ptp_sup_load``, ``sup_turn_pcp7``
+   * - DR-43
+     - The last in-flight row was argued in frames, not cells. Long refused
+       frames of two writers, and long PTP copies read on three ports while
+       their cells wait for the free list, exceed its 20 cells, and a
+       sustained stream of short frame ends outruns the free list.
+     - high
+     - The PTP share holds its cells until the frame is freed, and a refused
+       frame stays in its writer's row until it is freed. Frame ends that
+       outrun the free list for long are stated as a limit of the
+       allowance.
+     - ``bqm_unit`` (congested phases), ``a_no_adm_drop``
+   * - DR-44
+     - A 2,048-byte frame with an empty end word takes 17 cells, one more
+       than its reservation and the priority-7 reserve.
+     - high
+     - None in the RTL: a good frame is at most 2,044 bytes from a ring port
+       and 2,038 from the interlink (RX_OVERSIZE above), so it fits 256
+       words. The text now says so, and what the writer does past 16 cells.
+     - ``a_no_overflow_words``
+   * - DR-45
+     - Held two-step Syncs were not bounded in number or length, so a lost
+       Follow_Up stream or long Syncs exceed their in-flight row.
+     - medium
+     - The eight held slots bound the number (HELD_FULL beyond). A held
+       Sync longer than 127 bytes is stated as a limit of the allowance.
+     - none
+   * - DR-46
+     - Read as written, a flushed or cancelled PTP copy never released its
+       share, so a transmit reset would stop PTP on its port.
+     - medium
+     - Every charge now says when it ends: a read, cancel or flush for the
+       queue and port counts, the frame's free for the kept cells and the
+       PTP share's cells.
+     - ``bqm_unit`` (flush phase)
+   * - DR-47
+     - The first frame of a round is not paced, so at a short LIFE_CHECK on
+       a slow loaded port the supervision share refuses a third copy.
+     - medium
+     - None in the RTL: rounds that fall due faster than a port drains them
+       cannot all leave. The text states the refusal and the smallest
+       LIFE_CHECK per speed.
+     - none
+   * - DR-48
+     - Supervision frames forwarded from the ring stay in priority 7 transit
+       and can be tail dropped under transit PCP 7 overload at a speed
+       mismatch.
+     - medium
+     - None: the change protects the node's own frames. Forwarded ones
+       already go ahead of interlink load, and a share for them would need
+       a rate bound that the ring does not give.
+     - none
+   * - DR-49
+     - The PTP wait bound ignored transit copies that pass a local PTP
+       message, up to four for each local copy.
+     - medium
+     - The bound counts the PTP copies sent ahead, transit copies included.
+     - ``bqm_unit`` (PTP local turn), ``tc_residence_*``
+   * - DR-50
+     - The PTP throughput under priority-7 load was given as half the line
+       rate, but the turn gives one message per frame.
+     - medium
+     - Stated as one message per maximum frame time plus PTP message time.
+     - none
+   * - DR-51
+     - The round bound assumed 1,522-byte frames and gave no smallest
+       LIFE_CHECK.
+     - medium
+     - The bound uses the largest stored frame and PTP message per speed,
+       with the smallest LIFE_CHECK.
+     - ``sup_turn_pcp7``
+   * - DR-52
+     - A receive reset in mid-frame appeared to leave the writer's frame
+       open and the SFD pairing off.
+     - medium
+     - None: Reset of one domain alone ends the frame as truncated and
+       restarts the port from a new preamble. The reviewer did not see that
+       section.
+     - ``resets``
+   * - DR-53
+     - Frame life did not say that a cut-through copy holds its frame, so a
+       frame could seem freed while it is read.
+     - low
+     - The text says that every copy holds the frame. The RTL already did.
+     - ``cut_reservation``, ``a_free_after_last_ref``
+   * - DR-54
+     - The settle bound named no end record and left no margin for
+       ``o_sup_held``.
+     - low
+     - The end record is the one that reaches the forwarding engine, and a
+       copy must be asked for less than 128 cycles after it, which shows it
+       on ``o_sup_held`` by the time the generator lets go.
+     - ``a_sup_settle_bound``
+   * - DR-55
+     - The order of decisions that meet on one counter was not stated.
+     - low
+     - One decision per cycle in commit order, seeing every earlier
+       decision and every release of an earlier cycle.
+     - ``bqm_unit``
+   * - DR-56
+     - Whether a cut-through copy can pass queued copies, and whether a
+       cut-through PTP copy takes a PTP turn, was open.
+     - low
+     - Cut-through needs an idle egress, and a cut-through PTP copy counts
+       as a PTP copy.
+     - ``bqm_unit``
+   * - DR-57
+     - PORT_CELL_LIMIT rounds a copy's length up to cells, the kept cells
+       and the PTP share count one cell more for some lengths.
+     - low
+     - None: the port limit is a per-port limit, not the cell budget, and
+       keeping its rule keeps every port limit as it was.
+     - none
