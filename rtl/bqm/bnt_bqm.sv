@@ -65,6 +65,9 @@ module bnt_bqm
   handle_t [NUM_EGRESS-1:0] info_addr;
   logic [LEN_W-1:0] info_len;
   logic info_bad;
+  logic splice;
+  handle_t splice_handle;
+  logic [LEN_W-1:0] splice_len;
   logic [NUM_EGRESS-1:0] ref_dec;
   handle_t [NUM_EGRESS-1:0] ref_dec_handle;
 
@@ -76,6 +79,7 @@ module bnt_bqm
   logic [NUM_EGRESS-1:0] cells_ret;
   logic [NUM_EGRESS-1:0][NCELL_W-1:0] cells_ret_count;
   logic [NUM_EGRESS-1:0] cells_ret_ptp;
+  logic [NUM_EGRESS-1:0] cells_ret_sup;
   /* verilator lint_off UNUSEDSIGNAL */  // rounds are paced by the ring ports only
   logic [NUM_EGRESS-1:0] sup_done;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -91,7 +95,7 @@ module bnt_bqm
   logic rsv_ok_r;
   logic [NUM_EGRESS-1:0][NUM_QUEUES-1:0][QLIM_W-1:0] qframes_r;
   logic [NUM_EGRESS-1:0][QLIM_W-1:0] pcells_r;  // PORT_CELL_LIMIT, PTP copies not included
-  logic [NUM_EGRESS-1:0][QLIM_W-1:0] ptp_cells_r;
+  logic [NUM_EGRESS-1:0][QLIM_W-1:0] ptp_cells_r;  // cells of frames held by the PTP share
   logic [NUM_RING-1:0][QLIM_W-1:0] sup_held_r;  // copies of own supervision frames
   logic [NUM_EGRESS-1:0][QLIM_W-1:0] pframes_r;
   logic [NUM_EGRESS-1:0][DROP_W-1:0] drop_pend_r;
@@ -102,6 +106,10 @@ module bnt_bqm
   logic [NCELL_W-1:0] charge_cells_r;
   logic charge_ptp_r;
   logic charge_sup_r;
+  handle_t charge_handle_r;
+  logic [NCELL_W-1:0] charge_frame_cells_r;
+  logic charge_keep_r;  // first copy that keeps its frame
+  logic charge_ptp_new_r;  // first PTP copy of its frame to its port
   logic [NUM_EGRESS-1:0][NUM_QUEUES-1:0][QLIM_W-1:0] qframes;  // counts with the charge
   logic [NUM_EGRESS-1:0][QLIM_W-1:0] pcells;
   logic [NUM_EGRESS-1:0][QLIM_W-1:0] ptp_cells;
@@ -117,8 +125,15 @@ module bnt_bqm
 
   logic [QUEUE_W-1:0] rsv_queue;
   logic [NCELL_W-1:0] rsv_cells;
+  logic [NCELL_W-1:0] rsv_frame_cells;
   logic rsv_top;  // priority 7, may use the reserve
   logic rsv_ptp;  // PTP queue and share
+  logic rsv_sup;  // supervision queue and share
+  logic rsv_keep;  // subject to the kept cells
+  logic rsv_kept_hit;
+  logic rsv_keep_room;
+  logic rsv_ptp_hit;
+  logic rsv_sup_room;
   logic rsv_ptp_room;
   logic rsv_room;
   logic rsv_low_room;  // room below the reserve
@@ -128,6 +143,7 @@ module bnt_bqm
   logic [QUEUE_W-1:0] open_queue;
   logic [NCELL_W-1:0] open_cells;
   logic open_ptp;
+  logic open_sup;
   logic commit_drop;
   logic give_back;
   rsv_entry_t apply_entry;
@@ -136,6 +152,17 @@ module bnt_bqm
   logic apply_fire;
   logic apply_skip;
   logic [NUM_EGRESS-1:0][DROP_W-1:0] drop_events;
+
+  // buffer split
+  logic [NUM_CELLS-1:0] kept_r;  // frame counted in the kept cells, by head cell
+  logic [NUM_CELLS-1:0][NUM_EGRESS-1:0] ptp_held_r;  // frame charged to each PTP share
+  logic [FREE_W-1:0] keep_cells_r;
+  logic [FREE_W-1:0] keep_cells;  // with the charge
+  logic [FREE_W:0] keep_room;
+  logic [FREE_W:0] keep_low_room;
+  logic splice_kept;
+  logic [NUM_EGRESS-1:0] splice_ptp;
+  logic [NCELL_W-1:0] splice_cells;
 
   // ---------------------------------------------------------------------------
   // UNITS
@@ -183,7 +210,10 @@ module bnt_bqm
       .i_ref_dec          (ref_dec),
       .i_ref_dec_handle   (ref_dec_handle),
       .o_frame_free       (o_frame_free),
-      .o_frame_free_handle(o_frame_free_handle)
+      .o_frame_free_handle(o_frame_free_handle),
+      .o_splice           (splice),
+      .o_splice_handle    (splice_handle),
+      .o_splice_len       (splice_len)
   );
 
   for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_egress
@@ -220,6 +250,7 @@ module bnt_bqm
         .o_cells_ret      (cells_ret[p]),
         .o_cells_ret_count(cells_ret_count[p]),
         .o_cells_ret_ptp  (cells_ret_ptp[p]),
+        .o_cells_ret_sup  (cells_ret_sup[p]),
         .o_sup_done       (sup_done[p]),
         .o_flush_drop     (flush_drop[p]),
         .o_busy           (busy[p]),
@@ -233,35 +264,71 @@ module bnt_bqm
   // ---------------------------------------------------------------------------
   // RESERVATION
   // ---------------------------------------------------------------------------
+  // A PTP copy is decided by its share alone, and so is a supervision copy. Any other
+  // store-and-forward copy needs room under its port limits and, unless its frame is
+  // kept already, under the kept cells. The kept and PTP share lookups by handle see the
+  // charge of the previous cycle through the compare with the charge register.
   always_comb begin
-    rsv_queue = queue_of(i_rsv_req.desc.cls, i_rsv_req.prio, i_rsv_req.transit);
+    rsv_ptp   = is_ptp(i_rsv_req.desc.cls);
+    rsv_sup   = is_sup_copy(i_rsv_req.desc.cls, i_rsv_req.desc.in_port, i_rsv_req.port);
+    rsv_keep  = !rsv_ptp && !rsv_sup && !i_rsv_req.desc.cut;
+    rsv_queue = queue_of(i_rsv_req.desc.cls, rsv_sup, i_rsv_req.prio, i_rsv_req.transit);
     rsv_cells = i_rsv_req.desc.cut ? '0 : cells_of_len(i_rsv_req.desc.len);
+    rsv_frame_cells = frame_cells(i_rsv_req.desc.len);
     rsv_full  = (rsv_wptr_r - rsv_rptr_r) == (RSV_PTR_W + 1)'(RSV_DEPTH);
     rsv_top   = i_rsv_req.prio == PRIO_W'(NUM_PRIO - 1);
-    rsv_ptp   = is_ptp(i_rsv_req.desc.cls);
+
+    rsv_kept_hit = kept_r[i_rsv_req.desc.handle]
+        || (charge_valid_r && charge_keep_r && (charge_handle_r == i_rsv_req.desc.handle));
+    if (rsv_top) begin
+      rsv_keep_room = !keep_room[FREE_W] && (FREE_W'(rsv_frame_cells) <= keep_room[FREE_W-1:0]);
+    end else begin
+      rsv_keep_room = !keep_low_room[FREE_W]
+          && (FREE_W'(rsv_frame_cells) <= keep_low_room[FREE_W-1:0]);
+    end
+    rsv_keep_room = rsv_keep_room || rsv_kept_hit;
+
     rsv_room  = 1'b0;
     rsv_low_room = 1'b0;
     rsv_ptp_room = 1'b0;
+    rsv_ptp_hit = 1'b0;
+    rsv_sup_room = 1'b0;
     for (int p = 0; p < NUM_EGRESS; p++) begin
       if (i_rsv_req.port == port_e'(p)) begin
         rsv_room = !i_egress_flush[p] && queue_room[p][rsv_queue]
             && !cell_room[p][QLIM_W] && (QLIM_W'(rsv_cells) <= cell_room[p][QLIM_W-1:0]);
         rsv_low_room = !low_room[p][QLIM_W] && (QLIM_W'(rsv_cells) <= low_room[p][QLIM_W-1:0]);
+        rsv_ptp_hit = i_rsv_req.desc.cut || ptp_held_r[i_rsv_req.desc.handle][p]
+            || (charge_valid_r && charge_ptp_new_r && (charge_port_r == port_e'(p))
+                && (charge_handle_r == i_rsv_req.desc.handle));
         rsv_ptp_room = !i_egress_flush[p] && (ptp_frames[p] < QLIM_W'(PTP_QUEUE_FRAMES))
-            && !ptp_room[p][QLIM_W] && (QLIM_W'(rsv_cells) <= ptp_room[p][QLIM_W-1:0]);
+            && (rsv_ptp_hit || (!ptp_room[p][QLIM_W]
+                && (QLIM_W'(rsv_frame_cells) <= ptp_room[p][QLIM_W-1:0])));
       end
     end
+    for (int p = 0; p < NUM_RING; p++) begin
+      if (i_rsv_req.port == port_e'(p)) begin
+        rsv_sup_room = !i_egress_flush[p] && (sup_held[p] < QLIM_W'(SUP_SHARE_COPIES))
+            && (i_rsv_req.desc.len <= LEN_W'(SUP_SHARE_BYTES));
+      end
+    end
+
     if (rsv_ptp) begin
       rsv_accept = i_rsv_valid && rsv_ptp_room && !rsv_full;
+    end else if (rsv_sup) begin
+      rsv_accept = i_rsv_valid && rsv_sup_room && !rsv_full;
     end else begin
       rsv_accept = i_rsv_valid && rsv_room && (rsv_top || i_rsv_req.desc.cut || rsv_low_room)
-          && !rsv_full;
+          && (!rsv_keep || rsv_keep_room) && !rsv_full;
     end
 
     open_entry  = rsv_mem_r[rsv_cptr_r[RSV_PTR_W-1:0]];
-    open_queue  = queue_of(open_entry.req.desc.cls, open_entry.req.prio, open_entry.req.transit);
-    open_cells  = open_entry.req.desc.cut ? '0 : cells_of_len(open_entry.req.desc.len);
     open_ptp    = is_ptp(open_entry.req.desc.cls);
+    open_sup    = is_sup_copy(open_entry.req.desc.cls, open_entry.req.desc.in_port,
+                              open_entry.req.port);
+    open_queue  = queue_of(open_entry.req.desc.cls, open_sup, open_entry.req.prio,
+                           open_entry.req.transit);
+    open_cells  = open_entry.req.desc.cut ? '0 : cells_of_len(open_entry.req.desc.len);
     commit_drop = 1'b0;
     for (int p = 0; p < NUM_EGRESS; p++) begin
       if (open_entry.req.port == port_e'(p)) begin
@@ -271,7 +338,10 @@ module bnt_bqm
     give_back = i_enq_cancel || commit_drop;
 
     apply_entry = rsv_mem_r[rsv_rptr_r[RSV_PTR_W-1:0]];
-    apply_queue = queue_of(apply_entry.req.desc.cls, apply_entry.req.prio, apply_entry.req.transit);
+    apply_queue = queue_of(apply_entry.req.desc.cls,
+                           is_sup_copy(apply_entry.req.desc.cls, apply_entry.req.desc.in_port,
+                                       apply_entry.req.port), apply_entry.req.prio,
+                           apply_entry.req.transit);
     apply_pending = rsv_rptr_r != rsv_cptr_r;
     apply_skip = apply_pending && (apply_entry.state == ENTRY_CANCELLED);
     apply_fire = 1'b0;
@@ -336,13 +406,21 @@ module bnt_bqm
       charge_cells_r <= '0;
       charge_ptp_r   <= 1'b0;
       charge_sup_r   <= 1'b0;
+      charge_handle_r <= '0;
+      charge_frame_cells_r <= '0;
+      charge_keep_r  <= 1'b0;
+      charge_ptp_new_r <= 1'b0;
     end else begin
       charge_valid_r <= rsv_accept;
       charge_port_r  <= i_rsv_req.port;
       charge_queue_r <= rsv_queue;
       charge_cells_r <= rsv_cells;
       charge_ptp_r   <= rsv_ptp;
-      charge_sup_r   <= is_own_sup(i_rsv_req.desc.cls, i_rsv_req.desc.in_port);
+      charge_sup_r   <= rsv_sup;
+      charge_handle_r <= i_rsv_req.desc.handle;
+      charge_frame_cells_r <= rsv_frame_cells;
+      charge_keep_r  <= rsv_accept && rsv_keep && !rsv_kept_hit;
+      charge_ptp_new_r <= rsv_accept && rsv_ptp && !rsv_ptp_hit;
     end
   end
 
@@ -364,8 +442,10 @@ module bnt_bqm
     for (int p = 0; p < NUM_EGRESS; p++) begin
       logic charge;
       charge       = charge_valid_r && (charge_port_r == port_e'(p));
-      pcells[p]    = pcells_r[p] + ((charge && !charge_ptp_r) ? QLIM_W'(charge_cells_r) : '0);
-      ptp_cells[p] = ptp_cells_r[p] + ((charge && charge_ptp_r) ? QLIM_W'(charge_cells_r) : '0);
+      pcells[p]    = pcells_r[p]
+          + ((charge && !charge_ptp_r && !charge_sup_r) ? QLIM_W'(charge_cells_r) : '0);
+      ptp_cells[p] = ptp_cells_r[p]
+          + ((charge && charge_ptp_new_r) ? QLIM_W'(charge_frame_cells_r) : '0);
       pframes[p]   = pframes_r[p] + QLIM_W'(charge);
       for (int q = 0; q < NUM_QUEUES; q++) begin
         qframes[p][q] = qframes_r[p][q] + QLIM_W'(charge && (charge_queue_r == QUEUE_W'(q)));
@@ -408,17 +488,16 @@ module bnt_bqm
           qframes_r[p][q] <= count;
         end
         if (give_back && (open_entry.req.port == port_e'(p))) begin
-          if (open_ptp) begin
-            share = share - QLIM_W'(open_cells);
-          end else begin
+          if (!open_ptp && !open_sup) begin
             cells = cells - QLIM_W'(open_cells);
           end
           frames = frames - 1'b1;
         end
-        if (cells_ret[p] && cells_ret_ptp[p]) begin
-          share = share - QLIM_W'(cells_ret_count[p]);
-        end else if (cells_ret[p]) begin
+        if (cells_ret[p] && !cells_ret_ptp[p] && !cells_ret_sup[p]) begin
           cells = cells - QLIM_W'(cells_ret_count[p]);
+        end
+        if (splice_ptp[p]) begin
+          share = share - QLIM_W'(splice_cells);
         end
         if (deq[p]) begin
           frames = frames - 1'b1;
@@ -426,6 +505,43 @@ module bnt_bqm
         pcells_r[p]    <= cells;
         ptp_cells_r[p] <= share;
         pframes_r[p]   <= frames;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // BUFFER SPLIT
+  // ---------------------------------------------------------------------------
+  // Kept frames and the cells of the PTP shares are charged once per frame, and per port
+  // for the shares, and given back when the free list takes the frame. The kept cells
+  // are read with the charge of the previous cycle, as the port counts are.
+  always_comb begin
+    keep_cells = keep_cells_r
+        + ((charge_valid_r && charge_keep_r) ? FREE_W'(charge_frame_cells_r) : '0);
+    keep_room = (FREE_W + 1)'(KEEP_CELLS) - {1'b0, keep_cells};
+    keep_low_room = (FREE_W + 1)'(KEEP_LOW_CELLS) - {1'b0, keep_cells};
+
+    splice_cells = frame_cells(splice_len);
+    splice_kept  = splice && kept_r[splice_handle];
+    splice_ptp   = splice ? ptp_held_r[splice_handle] : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keep_cells_r <= '0;
+      kept_r       <= '0;
+      ptp_held_r   <= '0;
+    end else begin
+      keep_cells_r <= keep_cells - (splice_kept ? FREE_W'(splice_cells) : '0);
+      if (charge_valid_r && charge_keep_r) begin
+        kept_r[charge_handle_r] <= 1'b1;
+      end
+      if (charge_valid_r && charge_ptp_new_r) begin
+        ptp_held_r[charge_handle_r][charge_port_r] <= 1'b1;
+      end
+      if (splice) begin
+        kept_r[splice_handle]     <= 1'b0;
+        ptp_held_r[splice_handle] <= '0;
       end
     end
   end
@@ -441,8 +557,7 @@ module bnt_bqm
     end else begin
       for (int p = 0; p < NUM_RING; p++) begin
         sup_held_r[p] <= sup_held[p]
-            - QLIM_W'(give_back && is_own_sup(open_entry.req.desc.cls, open_entry.req.desc.in_port)
-                      && (open_entry.req.port == port_e'(p)))
+            - QLIM_W'(give_back && open_sup && (open_entry.req.port == port_e'(p)))
             - QLIM_W'(sup_done[p]);
       end
     end
@@ -539,15 +654,75 @@ module bnt_bqm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsv_valid |=> o_rsv_done)
   else $error("reservation answer late");
 
+  // BUFFER SPLIT
+  a_no_adm_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adm_drop == '0)
+  else $error("frame dropped at admission, writers %b", o_adm_drop);
+
+  a_keep_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) keep_cells_r <= FREE_W'(KEEP_CELLS))
+  else $error("kept cells %0d past their bound", keep_cells_r);
+
+  a_keep_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    splice_kept |-> keep_cells >= FREE_W'(splice_cells))
+  else $error("kept cell count underflow");
+
+  // PTP and supervision copies take nothing but their own share
+  a_share_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    charge_valid_r && (charge_ptp_r || charge_sup_r) |-> !charge_keep_r)
+  else $error("share copy charged to the kept cells");
+
+  a_ptp_share_decides :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rsv_valid && rsv_ptp && rsv_ptp_room && !rsv_full |-> rsv_accept)
+  else $error("PTP copy refused with room in its share");
+
+  a_sup_share_decides :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rsv_valid && rsv_sup && rsv_sup_room && !rsv_full |-> rsv_accept)
+  else $error("supervision copy refused with room in its share");
+
+  a_charge_live_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    charge_valid_r && (charge_keep_r || charge_ptp_new_r) |-> !(splice
+    && (splice_handle == charge_handle_r)))
+  else $error("frame %0d charged while it is freed", charge_handle_r);
+
+  // A frame is charged from the length of its copies and given back from its stored
+  // length, so the two must agree.
+  logic [NUM_CELLS-1:0][NCELL_W-1:0] charged_cells_r;
+
+  always_ff @(posedge i_clk) begin
+    if (charge_valid_r && (charge_keep_r || charge_ptp_new_r)) begin
+      charged_cells_r[charge_handle_r] <= charge_frame_cells_r;
+    end
+  end
+
+  a_charge_matches_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    splice && (kept_r[splice_handle] || (ptp_held_r[splice_handle] != '0))
+    |-> charged_cells_r[splice_handle] == splice_cells)
+  else
+    $error(
+        "frame %0d charged %0d cells, frees %0d",
+        splice_handle,
+        charged_cells_r[splice_handle],
+        splice_cells
+    );
+
   for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_count_check
     a_port_cells_floor :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cells_ret[p] && !cells_ret_ptp[p] |-> pcells[p] >= QLIM_W'(cells_ret_count[p]))
+      cells_ret[p] && !cells_ret_ptp[p] && !cells_ret_sup[p]
+      |-> pcells[p] >= QLIM_W'(cells_ret_count[p]))
     else $error("port %0d cell count underflow", p);
 
     a_reserve_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsv_accept && (i_rsv_req.port == port_e'(p)) && !rsv_top && !rsv_ptp && !i_rsv_req.desc.cut
+      rsv_accept && (i_rsv_req.port == port_e'(p)) && !rsv_top && !rsv_ptp && !rsv_sup
+      && !i_rsv_req.desc.cut
       |-> ({1'b0, pcells[p]} + LIMIT_W'(rsv_cells)) <= {1'b0, low_limit_r})
     else $error("port %0d took a copy of priority 0 to 6 into the reserve", p);
 
@@ -559,12 +734,12 @@ module bnt_bqm
 
     a_ptp_cells_floor :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cells_ret[p] && cells_ret_ptp[p] |-> ptp_cells[p] >= QLIM_W'(cells_ret_count[p]))
+      splice_ptp[p] |-> ptp_cells[p] >= QLIM_W'(splice_cells))
     else $error("port %0d PTP cell count underflow", p);
 
     a_ptp_queue_only :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      app_valid[p] |-> is_ptp(apply_entry.req.desc.cls) == (apply_queue >= QUEUE_W'(PTP_QUEUE)))
+      app_valid[p] |-> is_ptp(apply_entry.req.desc.cls) == is_ptp_queue(apply_queue))
     else $error("port %0d PTP queue entered by a copy of another class", p);
 
     a_port_frames_floor :
@@ -576,6 +751,11 @@ module bnt_bqm
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         sup_done[p] |-> sup_held[p] != '0)
       else $error("port %0d supervision copy count underflow", p);
+
+      a_sup_share_kept :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sup_held_r[p] <= QLIM_W'(SUP_SHARE_COPIES))
+      else $error("port %0d supervision share past its copies", p);
     end
 
     a_drop_pend :

@@ -46,9 +46,10 @@ package bnt_bqm_pkg;
   // QUEUES
   // ---------------------------------------------------------------------------
   // Per egress port: index {prio, transit} for the priority queues, then the local and
-  // the transit half of the PTP queue.
+  // the transit half of the PTP queue, then the supervision queue of a ring port.
   localparam int PTP_QUEUE = 2 * NUM_PRIO;
-  localparam int NUM_QUEUES = PTP_QUEUE + 2;
+  localparam int SUP_QUEUE = PTP_QUEUE + 2;
+  localparam int NUM_QUEUES = PTP_QUEUE + 3;
   localparam int QUEUE_W = PRIO_W + 2;
   localparam int RSV_DEPTH = 8;
   localparam int RSV_PTR_W = 3;
@@ -64,6 +65,19 @@ package bnt_bqm_pkg;
   // Fixed share of the PTP queue of each port, outside QUEUE_FRAME_LIMIT and PORT_CELL_LIMIT.
   localparam int PTP_QUEUE_FRAMES = 32;
   localparam int PTP_SHARE_CELLS = 32;
+
+  // Supervision share of a ring port: copies of one cell each
+  localparam int SUP_SHARE_COPIES = 2;
+  localparam int SUP_SHARE_BYTES = CELL_BYTES - 1;
+
+  // BUFFER SPLIT
+  // The writers' reservations and the shares are set aside, frames in flight get an
+  // allowance, and the rest is what other frames can keep.
+  localparam int WRITER_CELLS = NUM_INGRESS * FRAME_RSV_CELLS;
+  localparam int SHARE_CELLS = NUM_EGRESS * PTP_SHARE_CELLS + NUM_RING * SUP_SHARE_COPIES;
+  localparam int FLIGHT_CELLS = 124;
+  localparam int KEEP_CELLS = NUM_CELLS - WRITER_CELLS - SHARE_CELLS - FLIGHT_CELLS;  // 224
+  localparam int KEEP_LOW_CELLS = KEEP_CELLS - PRIO7_RESERVE_CELLS;
 
   typedef enum logic [1:0] {
     ENTRY_RESERVED  = 2'd0,
@@ -109,14 +123,30 @@ package bnt_bqm_pkg;
     return cls inside {CLASS_PTP_EVENT, CLASS_PTP_GENERAL, CLASS_PDELAY};
   endfunction
 
+  // Copy admitted by the supervision share and queued in the supervision queue
+  function automatic logic is_sup_copy(input frame_class_e cls, input port_e in_port,
+                                       input port_e port);
+    return (cls == CLASS_SUPERVISION) && (in_port == PORT_LOCAL) && (port != PORT_C);
+  endfunction
+
   // Supervision frame of the node itself, whose copies pace the supervision rounds
   function automatic logic is_own_sup(input frame_class_e cls, input port_e in_port);
     return (cls == CLASS_SUPERVISION) && (in_port == PORT_LOCAL);
   endfunction
 
-  function automatic logic [QUEUE_W-1:0] queue_of(
-      input frame_class_e cls, input logic [PRIO_W-1:0] prio, input logic transit);
-    return is_ptp(cls) ? (QUEUE_W'(PTP_QUEUE) | QUEUE_W'(transit)) : {1'b0, prio, transit};
+  function automatic logic [QUEUE_W-1:0] queue_of(input frame_class_e cls, input logic sup,
+                                                   input logic [PRIO_W-1:0] prio,
+                                                   input logic transit);
+    if (is_ptp(cls)) begin
+      return QUEUE_W'(PTP_QUEUE) | QUEUE_W'(transit);
+    end else if (sup) begin
+      return QUEUE_W'(SUP_QUEUE);
+    end
+    return {1'b0, prio, transit};
+  endfunction
+
+  function automatic logic is_ptp_queue(input logic [QUEUE_W-1:0] queue);
+    return (queue == QUEUE_W'(PTP_QUEUE)) || (queue == QUEUE_W'(PTP_QUEUE + 1));
   endfunction
 
   // Cells charged to the port limit by a store-and-forward copy.
@@ -124,6 +154,12 @@ package bnt_bqm_pkg;
     logic [LEN_W:0] rounded;
     rounded = {1'b0, len} + (LEN_W + 1)'(CELL_BYTES - 1);
     return NCELL_W'(rounded >> $clog2(CELL_BYTES));
+  endfunction
+
+  // Cells a kept frame or a share charge counts: the stored length over 128, plus one.
+  // This covers the empty end word of a frame whose length is a multiple of 8 bytes.
+  function automatic logic [NCELL_W-1:0] frame_cells(input logic [LEN_W-1:0] len);
+    return NCELL_W'(len >> $clog2(CELL_BYTES)) + NCELL_W'(1);
   endfunction
 
   // Writer stall time, about four word times of the ingress speed.

@@ -41,7 +41,11 @@ module bnt_cell_alloc
     input  handle_t    [ NUM_EGRESS-1:0]                 i_ref_dec_handle,
     // frame whose last reference went, as the free process takes it
     output logic                                         o_frame_free,
-    output handle_t                                      o_frame_free_handle
+    output handle_t                                      o_frame_free_handle,
+    // frame whose cells go back on the free list
+    output logic                                         o_splice,
+    output handle_t                                      o_splice_handle,
+    output logic       [      LEN_W-1:0]                 o_splice_len
 );
 
   localparam int GROUP = (CELLS < 32) ? CELLS : 32;
@@ -112,6 +116,7 @@ module bnt_cell_alloc
   handle_t free_handle_r;
   handle_t splice_tail_r;
   logic [NCELL_W-1:0] splice_cells_r;
+  logic [LEN_W-1:0] splice_len_r;
   logic [GROUPS-1:0] group_any_r;
   logic [GROUPS-1:0][GROUP_IDX_W-1:0] group_idx_r;
   logic pick_valid_r;
@@ -419,6 +424,7 @@ module bnt_cell_alloc
       free_handle_r  <= '0;
       splice_tail_r  <= '0;
       splice_cells_r <= '0;
+      splice_len_r   <= '0;
     end else begin
       case (free_state_r)
         FREE_IDLE: begin
@@ -435,6 +441,7 @@ module bnt_cell_alloc
         FREE_CAPTURE: begin
           splice_tail_r  <= info_rdata.tail;
           splice_cells_r <= info_rdata.ncells;
+          splice_len_r   <= info_rdata.len;
           free_state_r   <= FREE_SPLICE;
         end
         FREE_SPLICE: begin
@@ -563,6 +570,10 @@ module bnt_cell_alloc
 
   assign o_info_len = info_rdata.len;
   assign o_info_bad = info_rdata.bad;
+
+  assign o_splice        = do_splice;
+  assign o_splice_handle = free_handle_r;
+  assign o_splice_len    = splice_len_r;
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------

@@ -39,6 +39,7 @@ module bnt_egress_queue
     output logic                                       o_cells_ret,
     output logic       [    NCELL_W-1:0]               o_cells_ret_count,
     output logic                                       o_cells_ret_ptp,
+    output logic                                       o_cells_ret_sup,
     output logic                                       o_sup_done,
     output logic                                       o_flush_drop,
     output logic                                       o_busy,
@@ -69,7 +70,7 @@ module bnt_egress_queue
   logic      [   QUEUE_W-1:0]             sel_low;
   logic      [   QUEUE_W-1:0]             sel_ptp;
   logic                                   low_any;
-  logic                                   top_any;  // a priority 7 copy waits
+  logic                                   top_any;  // a supervision or priority 7 copy waits
   logic                                   ptp_any;
   logic                                   last_ptp_r;  // last copy started was a PTP copy
   logic      [     RUN_W-1:0]             transit_run_r;
@@ -146,11 +147,12 @@ module bnt_egress_queue
   // ---------------------------------------------------------------------------
   // SCHEDULER
   // ---------------------------------------------------------------------------
-  // Queue index is {prio, transit}, so the highest non-empty index wins. The PTP queue,
-  // transit half first, goes ahead of them, but after a PTP copy one copy of priority 7
-  // goes first if one waits. Only priority 7 takes turns with PTP messages, because
-  // turns with long best-effort frames would cut the PTP rate to one message per long
-  // frame, and the queued messages would keep the transparent clock's contexts.
+  // Queue index is {prio, transit}, so the highest non-empty index wins, and the
+  // supervision queue goes ahead of them all. The PTP queue, transit half first, goes
+  // ahead of these, but after a PTP copy one copy of the supervision queue or priority 7
+  // goes first if one waits. Only these take turns with PTP messages, because turns with
+  // long best-effort frames would cut the PTP rate to one message per long frame, and
+  // the queued messages would keep the transparent clock's contexts.
   // The local half of the PTP queue gets one copy after TRANSIT_RUN transit copies, so
   // that transit PTP load near the line rate cannot hold interlink event messages, and
   // their contexts, for as long as it lasts.
@@ -162,9 +164,12 @@ module bnt_egress_queue
         sel_low = QUEUE_W'(q);
       end
     end
-    low_any = |nonempty[PTP_QUEUE-1:0];
-    top_any = |nonempty[PTP_QUEUE-1:TOP_QUEUE];
-    ptp_any = |nonempty[NUM_QUEUES-1:PTP_QUEUE];
+    if (nonempty[SUP_QUEUE]) begin
+      sel_low = QUEUE_W'(SUP_QUEUE);
+    end
+    low_any = (|nonempty[PTP_QUEUE-1:0]) || nonempty[SUP_QUEUE];
+    top_any = (|nonempty[PTP_QUEUE-1:TOP_QUEUE]) || nonempty[SUP_QUEUE];
+    ptp_any = |nonempty[PTP_QUEUE+1:PTP_QUEUE];
     local_turn = nonempty[PTP_QUEUE] && (transit_run_r == RUN_W'(TRANSIT_RUN));
     sel_ptp = (nonempty[PTP_QUEUE+1] && !local_turn) ? QUEUE_W'(PTP_QUEUE + 1) : QUEUE_W'(PTP_QUEUE);
     sel = (ptp_any && !(last_ptp_r && top_any)) ? sel_ptp : sel_low;
@@ -197,7 +202,7 @@ module bnt_egress_queue
         deq_queue_r <= sel;
       end
       if (deq_fire && !i_flush) begin
-        last_ptp_r <= sel >= QUEUE_W'(PTP_QUEUE);
+        last_ptp_r <= is_ptp_queue(sel);
       end
       if (!nonempty[PTP_QUEUE] || (deq_fire && (sel == QUEUE_W'(PTP_QUEUE)))) begin
         transit_run_r <= '0;
@@ -232,7 +237,7 @@ module bnt_egress_queue
     end
   end
 
-  // Queue lookups by compare, since 18 queues leave unused codes of the index
+  // Queue lookups by compare, since 19 queues leave unused codes of the index
   always_comb begin
     sel_head     = '0;
     sel_cnt      = '0;
@@ -448,14 +453,17 @@ module bnt_egress_queue
     o_cells_ret       = 1'b0;
     o_cells_ret_count = '0;
     o_cells_ret_ptp   = 1'b0;
+    o_cells_ret_sup   = 1'b0;
     if (finish && !desc_r.cut) begin
       o_cells_ret       = 1'b1;
       o_cells_ret_count = cells_of_len(desc_r.len);
       o_cells_ret_ptp   = is_ptp(desc_r.cls);
+      o_cells_ret_sup   = is_sup_copy(desc_r.cls, desc_r.in_port, port_e'(PORT));
     end else if (deq_wait_r && deq_drop_r && !desc_rdata.cut) begin
       o_cells_ret       = 1'b1;
       o_cells_ret_count = cells_of_len(desc_rdata.len);
       o_cells_ret_ptp   = is_ptp(desc_rdata.cls);
+      o_cells_ret_sup   = is_sup_copy(desc_rdata.cls, desc_rdata.in_port, port_e'(PORT));
     end
     o_sup_done = (finish && is_own_sup(desc_r.cls, desc_r.in_port)) ||
         (deq_wait_r && deq_drop_r && is_own_sup(desc_rdata.cls, desc_rdata.in_port));
@@ -580,9 +588,20 @@ module bnt_egress_queue
 
   a_ptp_turn :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    deq_fire && (sel >= QUEUE_W'(TOP_QUEUE)) && (sel < QUEUE_W'(PTP_QUEUE)) && ptp_any
-    |-> last_ptp_r)
+    deq_fire && !is_ptp_queue(sel) && ptp_any |-> last_ptp_r && (sel >= QUEUE_W'(TOP_QUEUE)))
   else $error("port %0d priority 7 copy sent out of turn while a PTP copy waits", PORT);
+
+  // A waiting supervision copy goes next, unless a PTP copy takes its turn
+  a_sup_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    deq_fire && nonempty[SUP_QUEUE]
+    |-> (sel == QUEUE_W'(SUP_QUEUE)) || (is_ptp_queue(sel) && !last_ptp_r))
+  else $error("port %0d supervision copy passed over", PORT);
+
+  a_sup_ring_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_app_valid |-> (PORT < NUM_RING) || (i_app_queue != QUEUE_W'(SUP_QUEUE)))
+  else $error("port %0d has no supervision queue", PORT);
 
   a_local_turn :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
