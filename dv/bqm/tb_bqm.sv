@@ -11,13 +11,21 @@ module tb_bqm;
   localparam int FLUSH_END_CYCLES = 200;  // FIFO drain under random ready, then the end word
   localparam int STALL_PAUSE = 400;
   localparam int HEADER_WORD = 1;
-  // PTP queue and its share, from the specification
+  // PTP and supervision queues, their shares and the kept cells, from the specification
   localparam int PTP_QUEUE = 2 * NUM_PRIO;
-  localparam int MODEL_QUEUES = PTP_QUEUE + 2;  // local and transit half
+  localparam int SUP_QUEUE = PTP_QUEUE + 2;
+  localparam int MODEL_QUEUES = PTP_QUEUE + 3;  // PTP local and transit half, supervision
   localparam int TOP_QUEUE = PTP_QUEUE - 2;  // local half of priority 7
   localparam int TRANSIT_RUN = 4;  // transit PTP copies in a row while the local half waits
   localparam int PTP_QUEUE_FRAMES = 32;
   localparam int PTP_SHARE_CELLS = 32;
+  localparam int SUP_SHARE_COPIES = 2;
+  localparam int SUP_SHARE_BYTES = 127;
+  localparam int KEEP_CELLS = 224;
+  localparam int KEEP_RESERVE_CELLS = 16;
+  // A frame reported free gives its kept cells back only when the free list takes it,
+  // which is at most one frame later.
+  localparam int FREE_LAG_CELLS = 16;
 
   // ---------------------------------------------------------------------------
   // MODEL RECORDS
@@ -33,6 +41,9 @@ module tb_bqm;
     bit           admitted;
     handle_t      handle;
     rx_status_t   status;
+    bit           kept;  // counted in the kept cells of the reference
+    bit           ptp_held[NUM_EGRESS];  // counted in the PTP share of each port
+    bit           released;
   endclass
 
   class copy_c;
@@ -51,6 +62,8 @@ module tb_bqm;
     int       queue_count;
     bit       queue_checked;
     bit       own_sup;  // copy of a supervision frame from the local writer
+    bit       sup_share;  // such a copy to a ring port, admitted by the supervision share
+    bit       room;  // every rule had room at the request, by the reference
   endclass
 
   typedef enum int {
@@ -205,6 +218,13 @@ module tb_bqm;
   bit held[NUM_CELLS];  // admitted frames not yet reported free, by handle
   int frees;
 
+  // kept cells of the reference
+  frame_c frame_at[NUM_CELLS];
+  int keep_model;
+  int ptp_model[NUM_EGRESS];  // PTP share cells of the reference
+  int keep_refusals;
+  bit check_room;  // every refusal must have a cause in the reference
+
   // ---------------------------------------------------------------------------
   // CLOCK, WATCHDOG, READY
   // ---------------------------------------------------------------------------
@@ -247,8 +267,16 @@ module tb_bqm;
           c = rsv_issued.pop_front();
           c.ok = rsv_ok;
           c.answered = 1'b1;
-          if (rsv_ok && !c.desc.cut && ((c.frame.len + CELL_BYTES - 1) / CELL_BYTES > c.cell_limit))
-              begin
+          check_keep(c);
+          if (!rsv_ok && check_room && c.room) begin
+            fail($sformatf(
+                 "port %0d refused a copy of %0d bytes, class %0d, with room for it",
+                 c.port,
+                 c.frame.len,
+                 c.desc.cls
+                 ));
+          end
+          if (rsv_ok && !c.desc.cut && (copy_cells(c) > c.cell_limit)) begin
             fail($sformatf(
                  "port %0d took a copy of %0d bytes over a limit of %0d cells",
                  c.port,
@@ -310,17 +338,24 @@ module tb_bqm;
           end
         end
         // both halves of the PTP queue share one limit
-        if (c.queue >= PTP_QUEUE) begin
+        if (ptp_queue(c.queue)) begin
           c.cell_limit  = PTP_SHARE_CELLS;
           c.queue_limit = PTP_QUEUE_FRAMES;
           c.queue_count = model_q[c.port][PTP_QUEUE].size() + model_q[c.port][PTP_QUEUE+1].size();
           foreach (open_rsv[i]) begin
-            if ((open_rsv[i].port == c.port) && (open_rsv[i].queue >= PTP_QUEUE)) begin
+            if ((open_rsv[i].port == c.port) && ptp_queue(open_rsv[i].queue)) begin
               c.queue_count++;
             end
           end
         end
+        // the supervision share counts its copies until they have left
+        if (c.sup_share) begin
+          c.cell_limit  = 1;
+          c.queue_limit = SUP_SHARE_COPIES;
+          c.queue_count = sup_model[c.port];
+        end
         c.queue_checked = cycle - flush_time[c.port] > FLUSH_SLACK;
+        c.room = has_room(c);
       end
 
       for (int p = 0; p < NUM_EGRESS; p++) begin
@@ -375,6 +410,17 @@ module tb_bqm;
         end
         held[frame_free_handle] = 1'b0;
         frees++;
+        if ((frame_at[frame_free_handle] != null) && frame_at[frame_free_handle].kept) begin
+          keep_model -= share_cells(frame_at[frame_free_handle].len);
+          frame_at[frame_free_handle].kept = 1'b0;
+        end
+        for (int e = 0; e < NUM_EGRESS; e++) begin
+          if ((frame_at[frame_free_handle] != null) && frame_at[frame_free_handle].ptp_held[e]) begin
+            ptp_model[e] -= share_cells(frame_at[frame_free_handle].len);
+            frame_at[frame_free_handle].ptp_held[e] = 1'b0;
+          end
+        end
+        frame_at[frame_free_handle] = null;
       end
       for (int w = 0; w < NUM_INGRESS; w++) begin
         if (wr_admit[w]) begin
@@ -397,7 +443,19 @@ module tb_bqm;
     int found_q;
     bit local_waits;
     found_q = -1;
+    // A short copy can be read whole into the output FIFO, and its frame freed and its
+    // handle taken again, before its first word shows here, so the queue heads are
+    // searched first.
     for (int q = 0; q < MODEL_QUEUES; q++) begin
+      if ((model_q[p][q].size() != 0) && (model_q[p][q][0].desc.handle == rd_desc[p].handle))
+          begin
+        found_q = q;
+        cur_copy[p] = model_q[p][q][0];
+        model_q[p][q].delete(0);
+        break;
+      end
+    end
+    for (int q = 0; q < MODEL_QUEUES && found_q < 0; q++) begin
       for (int i = 0; i < model_q[p][q].size(); i++) begin
         if (model_q[p][q][i].desc.handle == rd_desc[p].handle) begin
           if (i != 0) begin
@@ -421,8 +479,8 @@ module tb_bqm;
     if (rd_desc[p] != cur_copy[p].desc) begin
       fail($sformatf("port %0d descriptor mismatch", p));
     end
-    // After a PTP copy one copy of priority 7 may go ahead of the PTP queue, and must
-    // when one waits. The lower priorities never go ahead of it. The local half of the
+    // After a PTP copy one copy of the supervision queue or priority 7 may go ahead of the
+    // PTP queue, and must when one waits. The supervision queue goes ahead of priority 7. The lower priorities never go ahead of it. The local half of the
     // PTP queue may go ahead of its transit half after TRANSIT_RUN transit copies, and
     // must when it waited through them.
     local_waits = (model_q[p][PTP_QUEUE].size() != 0)
@@ -434,15 +492,15 @@ module tb_bqm;
       if (!waits) begin
         continue;
       end
-      if ((found_q >= PTP_QUEUE) && (q >= TOP_QUEUE) && (q < PTP_QUEUE) && last_ptp[p]) begin
+      if (ptp_queue(found_q) && top_queue(q) && last_ptp[p]) begin
         fail($sformatf("port %0d two PTP copies in a row while queue %0d waits", p, q));
-      end else if ((q > found_q) && !((found_q >= TOP_QUEUE) && (found_q < PTP_QUEUE)
-                                      && (q >= PTP_QUEUE) && last_ptp[p])
+      end else if ((queue_rank(q) > queue_rank(found_q))
+                   && !(top_queue(found_q) && ptp_queue(q) && last_ptp[p])
                    && !((found_q == PTP_QUEUE) && (transit_all[p] >= TRANSIT_RUN))) begin
         fail($sformatf("port %0d queue %0d sent ahead of waiting queue %0d", p, found_q, q));
       end
     end
-    last_ptp[p] = found_q >= PTP_QUEUE;
+    last_ptp[p] = ptp_queue(found_q);
     if (found_q == PTP_QUEUE + 1) begin
       transit_all[p]++;
       if (local_waits) begin
@@ -580,15 +638,134 @@ module tb_bqm;
     return c;
   endfunction
 
-  // Queue of the model: PTP_EVENT, PTP_GENERAL and PDELAY copies go to the PTP queue.
+  // Queue of the model: PTP_EVENT, PTP_GENERAL and PDELAY copies go to the PTP queue, and
+  // supervision frames of the local writer to the supervision queue of a ring port.
   function automatic void set_class(copy_c c, frame_class_e cls);
     c.desc.cls = cls;
-    if (cls inside {CLASS_PTP_EVENT, CLASS_PTP_GENERAL, CLASS_PDELAY}) begin
+    c.own_sup = (cls == CLASS_SUPERVISION) && (c.desc.in_port == PORT_LOCAL);
+    c.sup_share = c.own_sup && (c.port < NUM_RING);
+    if (is_ptp_class(cls)) begin
       c.queue = PTP_QUEUE + int'(c.transit);
+    end else if (c.sup_share) begin
+      c.queue = SUP_QUEUE;
     end else begin
       c.queue = 2 * c.prio + int'(c.transit);
     end
-    c.own_sup = (cls == CLASS_SUPERVISION) && (c.desc.in_port == PORT_LOCAL);
+  endfunction
+
+  function automatic bit is_ptp_class(frame_class_e cls);
+    return cls inside {CLASS_PTP_EVENT, CLASS_PTP_GENERAL, CLASS_PDELAY};
+  endfunction
+
+  function automatic bit ptp_queue(int q);
+    return (q == PTP_QUEUE) || (q == PTP_QUEUE + 1);
+  endfunction
+
+  // priority 7 and the supervision queue, which take turns with the PTP queue
+  function automatic bit top_queue(int q);
+    return (q == SUP_QUEUE) || ((q >= TOP_QUEUE) && (q < PTP_QUEUE));
+  endfunction
+
+  // service order outside the turns: PTP transit, PTP local, supervision, then priorities
+  function automatic int queue_rank(int q);
+    if (q == SUP_QUEUE) begin
+      return PTP_QUEUE;
+    end else if (ptp_queue(q)) begin
+      return q + 1;
+    end
+    return q;
+  endfunction
+
+  // Cells a kept frame or a share copy counts: the length divided by 128, plus one
+  function automatic int share_cells(int len);
+    return len / CELL_BYTES + 1;
+  endfunction
+
+  function automatic int copy_cells(copy_c c);
+    if (ptp_queue(c.queue) || c.sup_share) begin
+      return share_cells(c.frame.len);
+    end
+    return (c.frame.len + CELL_BYTES - 1) / CELL_BYTES;
+  endfunction
+
+  function automatic bit keep_rule(copy_c c);
+    return !c.desc.cut && !ptp_queue(c.queue) && !c.sup_share;
+  endfunction
+
+  function automatic int keep_limit(copy_c c);
+    return (c.prio == NUM_PRIO - 1) ? KEEP_CELLS : KEEP_CELLS - KEEP_RESERVE_CELLS;
+  endfunction
+
+  // Kept cells of the reference, charged at the first copy that keeps a frame and given
+  // back when the frame is reported free.
+  function automatic void check_keep(copy_c c);
+    int cells;
+    // the PTP share holds a frame's cells per port until the frame is freed
+    if (ptp_queue(c.queue) && !c.desc.cut && c.ok && !c.frame.ptp_held[c.port]) begin
+      cells = share_cells(c.frame.len);
+      if (ptp_model[c.port] + cells > PTP_SHARE_CELLS) begin
+        fail($sformatf(
+             "port %0d PTP share took %0d cells with %0d held", c.port, cells, ptp_model[c.port]));
+      end
+      c.frame.ptp_held[c.port] = 1'b1;
+      ptp_model[c.port] += cells;
+    end
+    if (!keep_rule(c) || c.frame.kept) begin
+      return;
+    end
+    cells = share_cells(c.frame.len);
+    if (c.ok) begin
+      if (keep_model + cells > keep_limit(c)) begin
+        fail($sformatf(
+             "port %0d kept frame %0d of %0d cells past %0d with %0d kept",
+             c.port,
+             c.frame.id,
+             cells,
+             keep_limit(c),
+             keep_model
+             ));
+      end
+      c.frame.kept = 1'b1;
+      keep_model += cells;
+    end else if (keep_model + cells > keep_limit(c)) begin
+      keep_refusals++;
+    end
+  endfunction
+
+  // Whether every rule surely admits a copy. The reference holds copies until they have
+  // left, so its counts are never below the buffer's, and only the kept cells of a frame
+  // on its way to the free list can be missing from it.
+  function automatic bit has_room(copy_c c);
+    int port_cells;
+    int limit;
+    if (c.desc.cut || (cycle - flush_time[c.port] <= FLUSH_SLACK + 64)) begin
+      return 1'b0;
+    end
+    if (c.sup_share) begin
+      return (c.frame.len <= SUP_SHARE_BYTES) && (sup_model[c.port] < SUP_SHARE_COPIES);
+    end
+    if (ptp_queue(c.queue)) begin
+      return (c.queue_count < PTP_QUEUE_FRAMES) && (c.frame.ptp_held[c.port]
+          || (ptp_model[c.port] + share_cells(c.frame.len) + FREE_LAG_CELLS <= PTP_SHARE_CELLS));
+    end
+    port_cells = 0;
+    for (int q = 0; q < MODEL_QUEUES; q++) begin
+      foreach (model_q[c.port][q][i]) begin
+        port_cells += keep_rule(model_q[c.port][q][i]) ? copy_cells(model_q[c.port][q][i]) : 0;
+      end
+    end
+    foreach (open_rsv[i]) begin
+      if (open_rsv[i].port == c.port) begin
+        port_cells += keep_rule(open_rsv[i]) ? copy_cells(open_rsv[i]) : 0;
+      end
+    end
+    if (cur_copy[c.port] != null) begin
+      port_cells += keep_rule(cur_copy[c.port]) ? copy_cells(cur_copy[c.port]) : 0;
+    end
+    limit = c.cell_limit;
+    return (c.queue_count < c.queue_limit) && (port_cells + copy_cells(c) <= limit)
+        && (c.frame.kept || (keep_model + share_cells(c.frame.len) + FREE_LAG_CELLS
+                             <= keep_limit(c)));
   endfunction
 
   function automatic void post_rsv(copy_c c);
@@ -623,6 +800,7 @@ module tb_bqm;
       if (act_q[0].kind == ACT_RELEASE) begin
         action_c a;
         a = act_q.pop_front();
+        a.frame.released = 1'b1;
         release_valid  <= 1'b1;
         release_handle <= a.frame.handle;
         @(posedge clk);
@@ -769,6 +947,7 @@ module tb_bqm;
   endfunction
 
   task automatic writer_proc(int w);
+    frame_c last;
     running++;
     while (!stop && !abort) begin
       frame_c f;
@@ -778,6 +957,11 @@ module tb_bqm;
       int     gap;
       int     pace;
 
+      // A forwarding engine decides a frame end long before the writer ends another
+      // frame, so the frames in flight stay within their allowance.
+      while ((last != null) && !last.released && !abort) begin
+        @(posedge clk);
+      end
       gap = (w <= int'(PORT_B)) ? 20 + $urandom_range(300) : $urandom_range(200);
       repeat (gap) @(posedge clk);
       if (stop || abort) begin
@@ -823,6 +1007,9 @@ module tb_bqm;
           end
           f.admitted = wr_admit[w];
           f.handle   = wr_handle[w];
+          if (f.admitted) begin
+            frame_at[f.handle] = f;
+          end
           check_admission(w, f.admitted);
           if (adm_drop[w] == f.admitted) begin
             fail($sformatf("writer %0d admission drop strobe disagrees", w));
@@ -882,6 +1069,7 @@ module tb_bqm;
           end
         end
         post_release(f);
+        last = f;
       end
     end
     if (!abort) begin
@@ -963,6 +1151,9 @@ module tb_bqm;
       flushed[p] = 0;
       tail_drops[p] = 0;
     end
+    keep_model = 0;
+    ptp_model  = '{default: 0};
+    frame_at   = '{default: null};
     for (int w = 0; w < NUM_INGRESS; w++) begin
       open_words[w] = -1;
       total_adm_drops += adm_drops[w];
@@ -1045,6 +1236,21 @@ module tb_bqm;
     end
     if (unfreed != 0) begin
       fail($sformatf("%s: %0d admitted frames never reported free", phase, unfreed));
+    end
+    if ((u_dut.keep_cells_r != '0) || (keep_model != 0)) begin
+      fail($sformatf(
+           "%s: %0d kept cells left, %0d in the reference", phase, u_dut.keep_cells_r, keep_model));
+    end
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      if ((u_dut.ptp_cells_r[p] != '0) || (ptp_model[p] != 0)) begin
+        fail($sformatf(
+             "%s: port %0d PTP share holds %0d cells, %0d in the reference",
+             phase,
+             p,
+             u_dut.ptp_cells_r[p],
+             ptp_model[p]
+             ));
+      end
     end
   endtask
 
@@ -1153,6 +1359,9 @@ module tb_bqm;
       if (i == 0) begin
         f.admitted = wr_admit[w];
         f.handle   = wr_handle[w];
+        if (f.admitted) begin
+          frame_at[f.handle] = f;
+        end
       end
       @(posedge clk);
     end
@@ -1307,9 +1516,9 @@ module tb_bqm;
     // Priority 7 fills the cell limit and its queue. The reader takes the first copy off
     // the queue at once but holds its cells.
     for (int n = 0; n < 2; n++) begin
-      ask_copy(copies, int'(PORT_A), 7, ok, CLASS_SUPERVISION);
+      ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PLAIN);
       if (!ok) begin
-        fail("PTP share: supervision copy refused within the limits");
+        fail("PTP share: priority-7 copy refused within the limits");
       end
     end
     ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PLAIN);
@@ -1486,6 +1695,49 @@ module tb_bqm;
   endtask
 
   // ---------------------------------------------------------------------------
+  // CONGESTION
+  // ---------------------------------------------------------------------------
+  // Nothing is read until the kept cells have refused frames. No frame may be dropped at
+  // admission, and every refusal must have a cause in the reference: the kept cells, a
+  // port limit, or the PTP or supervision share.
+  task automatic congest_check(string phase, int queue_limit, int cell_limit);
+    int guard;
+    int refusals_before;
+    cfg.queue_frame_limit = QLIM_W'(queue_limit);
+    cfg.port_cell_limit = QLIM_W'(cell_limit);
+    copy_pct = 90;
+    bad_pct = 0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ready_pct[p] = 0;
+    end
+    check_room = 1'b1;
+    refusals_before = keep_refusals;
+    $display("[%0d] phase %s", cycle, phase);
+    repeat (2) @(posedge clk);
+    start_traffic();
+    guard = 0;
+    while ((keep_refusals - refusals_before < 20) && (guard < 200_000)) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 200_000) begin
+      fail($sformatf("%s: the kept cells refused no frame", phase));
+    end
+    for (int w = 0; w < NUM_INGRESS; w++) begin
+      if (adm_drops[w] != 0) begin
+        fail($sformatf("%s: writer %0d dropped %0d frames at admission", phase, w, adm_drops[w]));
+      end
+    end
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ready_pct[p] = 70;
+    end
+    repeat (5000) @(posedge clk);
+    drain(phase);
+    check_room = 1'b0;
+    $display("    refused by the kept cells %0d", keep_refusals - refusals_before);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   initial begin
@@ -1545,35 +1797,10 @@ module tb_bqm;
     sup_held_check();
     set_defaults();
 
-    // full buffer: nothing leaves until the admission drops start
-    cfg.queue_frame_limit = QLIM_W'(1023);
-    cfg.port_cell_limit = QLIM_W'(1023);
-    copy_pct = 90;
-    bad_pct = 0;
-    for (int p = 0; p < NUM_EGRESS; p++) begin
-      ready_pct[p] = 0;
-    end
-    $display("[%0d] phase full buffer", cycle);
-    start_traffic();
-    fork
-      begin
-        int guard;
-        guard = 0;
-        while ((adm_drops[0] + adm_drops[1] + adm_drops[2] + adm_drops[3] < 20)
-               && (guard < 100_000)) begin
-          @(posedge clk);
-          guard++;
-        end
-        if (guard >= 100_000) begin
-          fail("full buffer: no admission drop");
-        end
-      end
-    join
-    for (int p = 0; p < NUM_EGRESS; p++) begin
-      ready_pct[p] = 70;
-    end
-    repeat (5000) @(posedge clk);
-    drain("full buffer");
+    // all three egress ports congested, with the reset limits and the largest ones
+    congest_check("congested, reset limits", 64, 192);
+    set_defaults();
+    congest_check("congested, largest limits", 1023, 1023);
     set_defaults();
 
     // egress flush under traffic
