@@ -1629,8 +1629,10 @@ of it once it has been read, so some predictions are ranges:
   only, and other copies against QUEUE_FRAME_LIMIT, PORT_CELL_LIMIT and the
   kept cells, each frame counted once. The node's own supervision copies
   are in none of these. The model does not hold generated PTP messages in
-  its port queues, so it counts the PTP share short by those. A copy that
-  may pass a limit is lossy, and its absence counts TX_TAIL_DROP.
+  its port queues, so it counts the PTP share short by those, and by a PTP
+  frame whose copy to the port has left while another of its copies waits.
+  A copy that may pass a limit is lossy, and its absence counts
+  TX_TAIL_DROP.
 - While a test holds all three egress ports (transmit clocks of A and B
   stopped, ``m_axis`` not ready), no frame is freed and each port reads at
   most the first cell of its head copy. The model then decides every limit
@@ -1642,8 +1644,9 @@ of it once it has been read, so some predictions are ranges:
 
 ``ptp_sup_load`` runs paced rounds of 65 frames on 100 Mb/s ring ports in
 HSR-SAN, with A in two-step egress, PCP 7 transit load from B to A and PCP 7
-bursts from the interlink. Its rounds outlast LIFE_CHECK, so later rounds
-wait and merge.
+bursts from the interlink. Its supervision frames go ahead of that load in
+the supervision queue, and SUP_SENT read 129 at the end of its run on the
+RTL with that queue.
 
 The ring and QuadBox tops have no model per node, so each of their tests ends with
 checks that need none: LRE_ERRORS equals the sum of the six ordered error
@@ -1688,7 +1691,7 @@ received, and NODE_COUNT equals NODE_ADDED less NODE_REMOVED.
    * - ``ptp_sup_load``
      - tb_node
      - paced rounds with 64 proxy entries under PCP 7 load at 100 Mb/s,
-       rounds that wait and merge, every Sync, Follow_Up and forwarded event
+       every Sync, Follow_Up and forwarded event
        message delivered on A and B, TX_TAIL_DROP, SUP_SENT and GEN_FRAMES
    * - ``sup_turn_pcp7``
      - tb_node
