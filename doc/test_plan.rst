@@ -1088,9 +1088,9 @@ Node
    * - ``backpressure``
      - tb_node
      - random ``m_axis`` backpressure with nothing lost, a stalled
-       interlink against QUEUE_FRAME_LIMIT (tail drops), and until the
-       buffer fills (admission drops), every missing frame explained by the
-       counters
+       interlink against QUEUE_FRAME_LIMIT (tail drops), and until the kept
+       cells refuse copies to C, with no admission drop and every missing
+       frame explained by the counters
    * - ``resets``
      - tb_node
      - core, A rx, A tx, B rx and B tx reset alone in mid-traffic, a
@@ -1241,8 +1241,10 @@ Node
        Every B copy must leave A within the 600 ns cut-through latency
    * - ``cut_buffer_full``
      - tb_node
-     - a frame admitted into the last 16 free cells, forwarded and counted
-       once
+     - frames from B for the node held behind a stalled interlink until the
+       kept cells refuse them, each refusal decided by the model, then a
+       frame from A admitted and cut through to the idle B, forwarded and
+       counted once
    * - ``cut_reservation``
      - tb_node
      - a cut-through copy refused because B is in transmit reset, the frame

@@ -57,11 +57,11 @@ class test_backpressure extends tb_test;
              bnt_model_lossy_dropped(PORT_C));
     env.check_counters(0);
 
-    // FULL BUFFER: large frames pile up behind the stalled interlink until admission fails
+    // FULL BUFFER: large frames pile up behind the stalled interlink until the kept cells refuse
+    // their copies, and none is dropped at admission
     env.reg_write(REG_CTRL, 1);
     env.reg_write(REG_QUEUE_FRAME_LIMIT, 1023);
     env.reg_write(REG_PORT_CELL_LIMIT, 1023);
-    bnt_model_dont_care(port_counter(PORT_A, CNT_RX_ADM_DROP));
     bnt_model_dont_care(port_counter(PORT_B, CNT_TX_TAIL_DROP));
     bnt_model_dont_care(port_counter(PORT_C, CNT_TX_TAIL_DROP));
     bnt_model_dont_care(port_counter(PORT_B, CNT_TX_FRAMES));
@@ -93,7 +93,8 @@ class test_backpressure extends tb_test;
     $display(
         "FULL BUFFER: 52 frames, missing on B %0d, on C %0d; RX_ADM_DROP A %0d, TX_TAIL_DROP B %0d C %0d",
         dropped_b, dropped_c, adm_a, tail_b, tail_c);
-    if (adm_a == 0) env.scoreboard.error("full buffer: no admission drop counted");
+    if (adm_a != 0) env.scoreboard.error("full buffer: a frame was dropped at admission");
+    if (tail_c == 0) env.scoreboard.error("full buffer: the kept cells refused no copy to C");
     if (dropped_b != adm_a + tail_b)
       env.scoreboard.error(
           $sformatf(

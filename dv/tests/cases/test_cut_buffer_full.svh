@@ -1,52 +1,12 @@
+// A frame cut through to an idle port while the kept cells are full
 class test_cut_buffer_full extends tb_test;
-  localparam int FILL_LEN = 1900;  // 15 cells with its FCS
-  localparam int FILL_FRAMES = 30;
+  localparam int FILL_LEN = 1900;  // 15 kept cells
+  localparam int FILL_FRAMES = 16;
+  localparam int SMALL_FRAMES = 16;  // one kept cell each
   int seq = 300;
-
-  // Frames from B to this node only, which wait in the buffer for the held interlink. Returns
-  // how many one-cell frames were admitted before the first admission drop, or stops after
-  // small_frames of them when that is not negative.
-  task fill(int small_frames, output int admitted);
-    tb_frame frame;
-    bit [31:0] drops;
-    bit [31:0] drops_before;
-    admitted = 0;
-    env.reg_read(port_counter(PORT_B, CNT_RX_ADM_DROP), drops_before);
-    for (int n = 0; n < FILL_FRAMES; n++) begin
-      frame = ring_frame(REMOTE_SA + 3, 16'(seq++), env.own_mac, FILL_LEN);
-      frame.flags = FL_LOSSY;
-      frame.gap = 20;
-      env.send_ring(PORT_B, frame);
-    end
-    env.phy[PORT_B].wait_idle();
-    forever begin
-      if (small_frames >= 0 && admitted == small_frames) break;
-      frame = ring_frame(REMOTE_SA + 3, 16'(seq++), env.own_mac, 60);
-      frame.flags = FL_LOSSY;
-      frame.gap = 40;
-      env.send_ring(PORT_B, frame);
-      env.phy[PORT_B].wait_idle();
-      env.delay_ns(500);
-      env.reg_read(port_counter(PORT_B, CNT_RX_ADM_DROP), drops);
-      if (drops != drops_before) break;
-      admitted++;
-      if (admitted > 600) begin
-        env.scoreboard.error("the buffer never refused a frame");
-        break;
-      end
-    end
-  endtask
-
-  task release_sink();
-    env.sink.hold = 0;
-    env.drain(400, 10);
-    env.sink.hold = 1;
-  endtask
 
   task run();
     tb_frame frame;
-    int admitted;
-    int again;
     bit [31:0] drops;
     int out_start;
     longint end_ps;
@@ -55,23 +15,28 @@ class test_cut_buffer_full extends tb_test;
     env.wait_reboot();
     env.reg_write(REG_QUEUE_FRAME_LIMIT, 1023);
     env.reg_write(REG_PORT_CELL_LIMIT, 1023);
-    // The probe frame dropped at admission stands in the model as a lossy copy to C
-    bnt_model_dont_care(port_counter(PORT_B, CNT_RX_ADM_DROP));
-    bnt_model_dont_care(port_counter(PORT_C, CNT_TX_TAIL_DROP));
 
-    // Count the one-cell frames that fit behind the large ones: the buffer then has 15 free
-    // cells, one short of an admission.
+    // FILL: frames from B to this node only wait for the held interlink. Nothing is read or
+    // freed, so the model decides which copies the kept cells refuse: 13 large frames and 13
+    // small ones fill them to the 208 cells of priority 0.
     env.sink.hold = 1;
-    fill(-1, admitted);
-    $display("%t %0d one-cell frames admitted behind %0d of %0d bytes", $time, admitted,
-             FILL_FRAMES, FILL_LEN);
-    release_sink();
-
-    // The same fill less one frame leaves exactly 16 free cells, so the frame from A is admitted
-    // and its reservation takes the last free cells before its cut-through decision.
-    env.sink.hold = 1;
-    fill(admitted - 1, again);
+    for (int port = 0; port < 3; port++) bnt_model_stop_egress(port, 1);
+    for (int n = 0; n < FILL_FRAMES + SMALL_FRAMES; n++) begin
+      frame = ring_frame(REMOTE_SA + 3, 16'(seq++), env.own_mac, n < FILL_FRAMES ? FILL_LEN : 60);
+      frame.gap = 20;
+      env.send_ring(PORT_B, frame);
+    end
+    env.phy[PORT_B].wait_idle();
     env.delay_ns(2000);
+    for (int port = 0; port < 3; port++) bnt_model_stop_egress(port, 0);
+    if (bnt_model_undecided() != 0)
+      env.scoreboard.error($sformatf("the model left %0d limit decisions undecided",
+                                     bnt_model_undecided()));
+    $display("%t %0d of %0d fill copies refused", $time, bnt_model_lossy_dropped(PORT_C),
+             FILL_FRAMES + SMALL_FRAMES);
+
+    // CUT-THROUGH: a frame from A to the idle B is admitted and cut through, because a
+    // cut-through copy is never charged
     frame = ring_frame(REMOTE_SA + 4, 16'(seq++), OTHER_DA, 1000);
     out_start = env.phy[PORT_B].out_log.size();
     env.send_ring(PORT_A, frame);
@@ -80,13 +45,12 @@ class test_cut_buffer_full extends tb_test;
     env.delay_ns(20000);
     if (env.phy[PORT_B].out_log.size() == out_start)
       env.scoreboard.error("the frame from A did not leave B");
-    else
-      $display("%t frame from A left B %s", $time,
-               env.phy[PORT_B].sfd_out_log[out_start] < end_ps ? "cut through" : "store-and-forward");
+    else if (env.phy[PORT_B].sfd_out_log[out_start] >= end_ps)
+      env.scoreboard.error("the frame from A left B store-and-forward, not cut through");
     env.reg_read(port_counter(PORT_A, CNT_RX_ADM_DROP), drops);
-    if (drops != 0) env.scoreboard.error("the frame from A was not admitted, so the case was missed");
-    release_sink();
+    if (drops != 0) env.scoreboard.error("the frame from A was dropped at admission");
     env.sink.hold = 0;
+    env.drain(400, 10);
 
     // The check flushes the duplicate table, so the frame from A counts its one copy there
     env.check_counters(0);
