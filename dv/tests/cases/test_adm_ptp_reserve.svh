@@ -5,6 +5,8 @@ class test_adm_ptp_reserve extends test_ptp_base;
   localparam int FILL_LEN = 980;  // eight cells, with or without its tag and FCS
   localparam int GAP_BYTES = 250;  // two microseconds between frames
   localparam int FILL_ROUNDS = 26;  // enough to fill the whole buffer without the kept cells
+  localparam int LINE_ROUNDS = 15;  // 20 us each
+  localparam int C_READY_PERCENT = 4;  // about 490 Mb/s out of the interlink
 
   int cell_limit;
   int queue_limit;
@@ -72,6 +74,80 @@ class test_adm_ptp_reserve extends test_ptp_base;
     env.delay_ns(5000);
   endtask
 
+  // Supervision frames of the neighbours that left one egress port from this entry of its log
+  function int supervision_seen(int egress, int from, int first);
+    bytes_t frame;
+    int count = 0;
+    int total = egress == PORT_C ? env.sink.out_log.size() : env.phy[egress].out_log.size();
+    for (int i = first; i < total; i++) begin
+      frame = egress == PORT_C ? env.sink.out_log[i] : env.phy[egress].out_log[i];
+      if (frame.size() < 20 || get16(frame, egress == PORT_C ? 12 : 18) != 16'h88FB) continue;
+      for (int p = 0; p < 2; p++) begin
+        bit [47:0] sa;
+        for (int k = 0; k < 6; k++) sa = {sa[39:0], frame[6+k]};
+        if (sa == NEIGHBOR_SA + p && (from < 0 || from == p)) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Waits until no port has sent a frame for 30 us, so that lossy copies still queued are not
+  // taken as dropped
+  task quiet();
+    int total;
+    do begin
+      total = env.phy[PORT_A].out_log.size() + env.phy[PORT_B].out_log.size() +
+              env.sink.out_log.size();
+      env.delay_ns(30_000);
+    end while (env.phy[PORT_A].out_log.size() + env.phy[PORT_B].out_log.size() +
+               env.sink.out_log.size() != total);
+  endtask
+
+  // LINE RATE: best-effort frames at the line rate into A, B and C, most of the ring frames
+  // forwarded and the rest delivered, with the interlink reading slowly, while PTP messages and
+  // supervision frames keep coming on every port
+  task line_rate(tb_ptp_gm gms[3], tb_ptp_peer peers[2]);
+    tb_ptp_load load = new(env);
+    int first[3];
+    int sent[2] = '{0, 0};
+    int seen;
+    foreach (env.phy[p]) first[p] = env.phy[p].out_log.size();
+    first[PORT_C] = env.sink.out_log.size();
+    load.percent = 100;
+    load.forward_percent = 70;
+    load.c_percent = 100;
+    env.sink.ready_percent = C_READY_PERCENT;
+    load.start(1000);
+    for (int round = 0; round < LINE_ROUNDS; round++) begin
+      foreach (gms[p]) begin
+        gms[p].two_step = round % 2;
+        gms[p].send_one();
+      end
+      foreach (peers[p]) peers[p].request();
+      foreach (env.phy[p]) begin
+        env.send_ring(p, ring_frame(NEIGHBOR_SA + p, seq++, 0, 60, CLS_SUPERVISION));
+        sent[p]++;
+      end
+      env.delay_ns(20_000);
+    end
+    load.stop = 1;
+    env.sink.ready_percent = 100;
+    quiet();
+    env.drain(400);
+    for (int p = 0; p < 2; p++) begin
+      seen = supervision_seen(1 - p, p, first[1-p]);
+      if (seen != sent[p])
+        env.scoreboard.error($sformatf("line rate: %0d of %0d supervision frames from %s left %s",
+                                       seen, sent[p], port_name(p), port_name(1 - p)));
+      seen = supervision_seen(PORT_C, p, first[PORT_C]);
+      if (seen != sent[p])
+        env.scoreboard.error($sformatf("line rate: %0d of %0d supervision frames from %s left C",
+                                       seen, sent[p], port_name(p)));
+    end
+    $display("ADM_RESERVE line rate: %0d ring frames into A, %0d into B, %0d into C", load.sent[0],
+             load.sent[1], load.sent[2]);
+  endtask
+
   task run();
     tb_ptp_gm gms[3];
     tb_ptp_peer peers[2];
@@ -120,6 +196,8 @@ class test_adm_ptp_reserve extends test_ptp_base;
     hold_egress(0);
     env.drain(400);
 
+    line_rate(gms, peers);
+
     foreach (adm[p]) begin
       env.reg_read(port_counter(p, CNT_RX_ADM_DROP), value);
       adm[p] = value;
@@ -145,6 +223,6 @@ class test_adm_ptp_reserve extends test_ptp_base;
       if (bnt_model_lossy_dropped(p) == 0)
         env.scoreboard.error($sformatf("the model has %s refuse no copy, so the port was not full",
                                        port_name(p)));
-    close(20);
+    close(100);
   endtask
 endclass
