@@ -1308,7 +1308,12 @@ Node
        forwarded event message's correctionField must match the model, and
        RX_ADM_DROP and TX_TAIL_DROP of every port must equal the model's
        counts exactly, with no decision left undecided. The same messages
-       run through idle ports first
+       run through idle ports first. A line-rate phase follows, with
+       best-effort frames back to back into A, B and C, the interlink read at
+       about 490 Mb/s, and Syncs, Pdelay_Reqs and neighbour supervision
+       frames every 20 us. Every supervision frame must leave both of its
+       egress ports, every PTP message must leave, and the tail drops must
+       equal the model's
    * - ``nt_resume``
      - tb_node
      - a node learned from a frame that a reset may have cut leaves its node
