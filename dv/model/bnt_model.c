@@ -96,7 +96,7 @@ typedef struct {
   unsigned key_bit;
   unsigned frame;   // ingress frame it is a copy of
   int stored_len;   // that frame's length in the buffer, without its FCS
-  int refused;      // refused by a limit of a stopped egress port: counted and removed at once
+  int refused;      // refused by a limit of a held egress port: counted and removed at once
 } expect_t;
 
 typedef struct {
@@ -928,12 +928,12 @@ static int frame_stored_len;
 
 // Kept cells: the frames with a copy still predicted that is not a PTP copy, each once, by
 // their stored length. *kept is set when the frame in hand is one of them.
-static void keep_tally(unsigned *lo, unsigned *hi, int *kept) {
+static unsigned keep_tally(int *kept) {
   static unsigned marked_pass[0x10000];
   static unsigned marked_frame[0x10000];
   static unsigned pass;
+  unsigned cells = 0;
   pass++;
-  *lo = *hi = 0;
   *kept = 0;
   for (int port = 0; port < BNT_MODEL_PORTS; port++) {
     const expect_list_t *list = &expects[port];
@@ -945,10 +945,10 @@ static void keep_tally(unsigned *lo, unsigned *hi, int *kept) {
       marked_pass[slot] = pass;
       marked_frame[slot] = item->frame;
       if (item->frame == frame_serial) *kept = 1;
-      *lo += share_cells(item->stored_len);
-      *hi += share_cells(item->stored_len);
+      cells += share_cells(item->stored_len);
     }
   }
+  return cells;
 }
 
 static unsigned keep_limit(int level) {
@@ -982,11 +982,10 @@ static int port_may_refuse(int port, int len, int queue) {
     cell_limit = cell_limit > PRIO7_RESERVE_CELLS ? cell_limit - PRIO7_RESERVE_CELLS : 0;
   if (cells > cell_limit || frames >= regs.queue_limit) return 1;
 
-  unsigned kept_lo;
-  unsigned kept_hi;
   int kept;
-  keep_tally(&kept_lo, &kept_hi, &kept);
-  return !kept && kept_hi + share_cells(frame_stored_len) + KEEP_MARGIN_CELLS > keep_limit(level);
+  unsigned kept_cells = keep_tally(&kept);
+  return !kept &&
+         kept_cells + share_cells(frame_stored_len) + KEEP_MARGIN_CELLS > keep_limit(level);
 }
 
 // Whether the frame buffer may lack the 16 free cells that a frame reserves at its first word.
@@ -1064,19 +1063,17 @@ static void port_tally(int port, int ptp, int queue, unsigned *lo, unsigned *hi,
   }
 }
 
-static int held_port_verdict(int port, int len, int queue) {
+static int held_port_verdict(int port, int queue) {
   int level = queue & 15;
   int ptp = level == PTP_LEVEL;
-  unsigned own_lo;
-  unsigned own_hi;
   unsigned lo;
   unsigned hi;
   unsigned frames_lo;
   unsigned frames_hi;
   int charged;
-  (void)len;
   port_tally(port, ptp, queue, &lo, &hi, &frames_lo, &frames_hi, &charged);
-  own_lo = own_hi = ptp ? (charged ? 0 : share_cells(frame_stored_len)) : cells_of(frame_stored_len);
+  unsigned own = cells_of(frame_stored_len);
+  if (ptp) own = charged ? 0 : share_cells(frame_stored_len);
   unsigned cell_limit;
   unsigned frame_limit;
   if (ptp) {
@@ -1088,18 +1085,13 @@ static int held_port_verdict(int port, int len, int queue) {
       cell_limit = cell_limit > PRIO7_RESERVE_CELLS ? cell_limit - PRIO7_RESERVE_CELLS : 0;
     frame_limit = regs.queue_limit;
   }
-  int refused = lo + own_lo > cell_limit || frames_lo >= frame_limit;
-  int open = hi + own_hi > cell_limit || frames_hi >= frame_limit;
+  int refused = lo + own > cell_limit || frames_lo >= frame_limit;
+  int open = hi + own > cell_limit || frames_hi >= frame_limit;
   if (!ptp && all_stopped()) {
-    // No frame is freed, so the kept cells are exact but for the FCS
-    unsigned kept_lo;
-    unsigned kept_hi;
+    // No frame is freed, so the kept cells are exact
     int kept;
-    keep_tally(&kept_lo, &kept_hi, &kept);
-    if (!kept) {
-      refused |= kept_lo + share_cells(frame_stored_len) > keep_limit(level);
-      open |= kept_hi + share_cells(frame_stored_len) > keep_limit(level);
-    }
+    unsigned kept_cells = keep_tally(&kept);
+    if (!kept) refused |= kept_cells + share_cells(frame_stored_len) > keep_limit(level);
   } else if (!ptp) {
     open = 1;
   }
@@ -1120,7 +1112,7 @@ static void expect_push(int port, const uint8_t *bytes, int len, int bad, int in
   int queue = queue_of(ingress, transit, cls, prio);
   int refused = 0;
   if (stopped[port] && !lossy) {
-    int verdict = held_port_verdict(port, len, queue);
+    int verdict = held_port_verdict(port, queue);
     if (verdict == VERDICT_REFUSED) {
       refused = 1;
       lossy = 1;
@@ -1174,7 +1166,7 @@ static void expect_remove(int port, int index) {
   list->count--;
 }
 
-// Copies refused by a limit of a stopped port count now and are not awaited
+// Copies refused by a limit of a held port count now and are not awaited
 static void refused_sweep(void) {
   for (int port = 0; port < BNT_MODEL_PORTS; port++) {
     expect_list_t *list = &expects[port];
@@ -1925,7 +1917,6 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
   }
   if (takes) node_table_learn(&in, prp, either);
 
-
   // Follow_Ups are consumed and two-step Syncs wait for theirs
   if (bnt_model_ptp_ingress(port, bytes, staged_len, in.good, time_ps, flags)) {
     retry_pending();
@@ -1966,9 +1957,8 @@ int bnt_model_ingress(int port, int status, long long time_ps, int flags) {
 
   // Whether the frame counts a copy is open when it may be dropped at admission (a lossy frame
   // that meets a full buffer), when it may be cut by a reset and so not good, and when its only
-  // copy may find its egress down, so that it asks for no bit.
-  // A copy refused at a held port is known only after the frame's duplicate test, so the copy
-  // count of such a frame stays open.
+  // copy may find its egress down, so that it asks for no bit. It is open as well while a port is
+  // held, because a copy refused there is known only after the frame's duplicate test.
   lre_port = port;
   lre_open = ((flags & BNT_MODEL_FL_LOSSY) != 0 && buffer_may_refuse()) ||
              (flags & (BNT_MODEL_FL_LINK_UNSURE | BNT_MODEL_FL_MAYBE_BAD)) != 0 ||
