@@ -32,8 +32,8 @@ class test_adm_ptp_reserve extends test_ptp_base;
   // Best-effort copy to one egress port: forwarded from the other ring port, or delivered
   task fill_one(int egress, int len = FILL_LEN);
     case (egress)
-      PORT_A: one(PORT_B, ring_frame(REMOTE_SA + 1, seq++, OTHER_DA, len));
-      PORT_B: one(PORT_A, ring_frame(REMOTE_SA + 2, seq++, OTHER_DA, len));
+      PORT_A:  one(PORT_B, ring_frame(REMOTE_SA + 1, seq++, OTHER_DA, len));
+      PORT_B:  one(PORT_A, ring_frame(REMOTE_SA + 2, seq++, OTHER_DA, len));
       default: one(PORT_A, ring_frame(REMOTE_SA + 3, seq++, env.own_mac, len));
     endcase
     sent_fill[egress]++;
@@ -137,12 +137,23 @@ class test_adm_ptp_reserve extends test_ptp_base;
     for (int p = 0; p < 2; p++) begin
       seen = supervision_seen(1 - p, p, first[1-p]);
       if (seen != sent[p])
-        env.scoreboard.error($sformatf("line rate: %0d of %0d supervision frames from %s left %s",
-                                       seen, sent[p], port_name(p), port_name(1 - p)));
+        env.scoreboard.error($sformatf(
+                             "line rate: %0d of %0d supervision frames from %s left %s",
+                             seen,
+                             sent[p],
+                             port_name(
+                                 p
+                             ),
+                             port_name(
+                                 1 - p
+                             )
+                             ));
       seen = supervision_seen(PORT_C, p, first[PORT_C]);
       if (seen != sent[p])
-        env.scoreboard.error($sformatf("line rate: %0d of %0d supervision frames from %s left C",
-                                       seen, sent[p], port_name(p)));
+        env.scoreboard.error(
+            $sformatf(
+            "line rate: %0d of %0d supervision frames from %s left C", seen, sent[p], port_name(p)
+            ));
     end
     $display("ADM_RESERVE line rate: %0d ring frames into A, %0d into B, %0d into C", load.sent[0],
              load.sent[1], load.sent[2]);
@@ -209,20 +220,19 @@ class test_adm_ptp_reserve extends test_ptp_base;
         cell_limit, queue_limit, sent_fill[0], sent_fill[1], sent_fill[2], sent_ptp / 2,
         sent_sup / 2);
     $display("ADM_RESERVE RX_ADM_DROP A %0d B %0d C %0d (model %0d %0d %0d)", adm[0], adm[1],
-             adm[2], bnt_model_counter(port_counter(PORT_A, CNT_RX_ADM_DROP)),
-             bnt_model_counter(port_counter(PORT_B, CNT_RX_ADM_DROP)),
-             bnt_model_counter(port_counter(PORT_C, CNT_RX_ADM_DROP)));
+             adm[2], bnt_model_counter(port_counter(PORT_A, CNT_RX_ADM_DROP)), bnt_model_counter(
+             port_counter(PORT_B, CNT_RX_ADM_DROP)), bnt_model_counter(port_counter(
+                                                                       PORT_C, CNT_RX_ADM_DROP)));
     $display("ADM_RESERVE TX_TAIL_DROP A %0d B %0d C %0d (model %0d %0d %0d)", tail[0], tail[1],
              tail[2], bnt_model_lossy_dropped(PORT_A), bnt_model_lossy_dropped(PORT_B),
              bnt_model_lossy_dropped(PORT_C));
     if (bnt_model_undecided() != 0)
       env.scoreboard.error($sformatf(
-                           "the model left %0d admission or limit decisions undecided",
-                           bnt_model_undecided()));
+                           "the model left %0d limit decisions undecided", bnt_model_undecided()));
     foreach (adm[p])
       if (bnt_model_lossy_dropped(p) == 0)
-        env.scoreboard.error($sformatf("the model has %s refuse no copy, so the port was not full",
-                                       port_name(p)));
+        env.scoreboard.error(
+            $sformatf("the model has %s refuse no copy, so the port was not full", port_name(p)));
     close(100);
   endtask
 endclass

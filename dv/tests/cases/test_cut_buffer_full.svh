@@ -30,8 +30,8 @@ class test_cut_buffer_full extends tb_test;
     env.delay_ns(2000);
     for (int port = 0; port < 3; port++) bnt_model_stop_egress(port, 0);
     if (bnt_model_undecided() != 0)
-      env.scoreboard.error($sformatf("the model left %0d limit decisions undecided",
-                                     bnt_model_undecided()));
+      env.scoreboard.error($sformatf(
+                           "the model left %0d limit decisions undecided", bnt_model_undecided()));
     $display("%t %0d of %0d fill copies refused", $time, bnt_model_lossy_dropped(PORT_C),
              FILL_FRAMES + SMALL_FRAMES);
 

@@ -36,8 +36,13 @@ class test_sup_turn_pcp7 extends tb_test;
     foreach (env.phy[port].out_log[i]) begin
       frame = env.phy[port].out_log[i];
       if (env.phy[port].bad_log[i] || frame.size() < SUP_MAC_AT + 6) continue;
-      if (mac_at(frame, 6) != env.own_mac || get16(frame, 12) != 16'h892F ||
-          get16(frame, 18) != 16'h88FB)
+      if (mac_at(
+              frame, 6
+          ) != env.own_mac || get16(
+              frame, 12
+          ) != 16'h892F || get16(
+              frame, 18
+          ) != 16'h88FB)
         continue;
       seen[mac_at(frame, SUP_MAC_AT)].push_back(env.phy[port].sfd_out_log[i]);
     end
@@ -108,7 +113,12 @@ class test_sup_turn_pcp7 extends tb_test;
             if (missing <= 10)
               env.scoreboard.error($sformatf(
                                    "round %0d: no supervision frame for %h left %s within its interval",
-                                   r, macs[m], port_name(p)));
+                                   r,
+                                   macs[m],
+                                   port_name(
+                                       p
+                                   )
+                                   ));
           end else if (found[r] > 1) extra++;
         end
       end
@@ -117,7 +127,8 @@ class test_sup_turn_pcp7 extends tb_test;
         "SUP_TURN %0d rounds of %0d frames on A and B: %0d missing in their interval, %0d extra, %0d after the last, latest %0d ns into its interval, %0d load frames",
         ROUNDS, macs.size(), missing, extra, late, worst_ps / 1000, sent_load);
     if (missing > 10) env.scoreboard.error($sformatf("%0d round frames missing in all", missing));
-    if (extra != 0) env.scoreboard.error($sformatf("%0d frames sent twice within one round", extra));
+    if (extra != 0)
+      env.scoreboard.error($sformatf("%0d frames sent twice within one round", extra));
     env.check_counters(0);
   endtask
 endclass
