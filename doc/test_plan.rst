@@ -970,8 +970,10 @@ Buffer and queue unit
 ``tb_bqm`` runs one sequence of phases on every seed (``bqm_unit`` and
 further seeds). A queue model checks every copy for order within its queue,
 strict priority between queues, its descriptor, its words and whether it
-ends good or bad. After each phase the traffic drains and every cell must be
-free again.
+ends good or bad, and the supervision queue ahead of priority 7. A writer
+starts a frame only after its previous frame has been released, as the
+forwarding engine allows. After each phase the traffic drains, and every
+cell must be free again and the kept cells and PTP shares empty.
 
 .. list-table::
    :header-rows: 1
@@ -988,10 +990,13 @@ free again.
      - tb_bqm
      - queue frame limit and port cell limit, tail drops, limits lowered
        below the occupancy drop nothing already queued
-   * - full buffer
+   * - congested, reset limits; congested, largest limits
      - tb_bqm
-     - readers stopped until admission drops start, admission with one
-       maximum frame in reserve
+     - readers of all three egress ports stopped until the kept cells have
+       refused 20 frames, at QUEUE_FRAME_LIMIT and PORT_CELL_LIMIT of 64 and
+       192, then of 1,023 and 1,023. No frame dropped at admission, the kept
+       cells and the PTP share against the testbench's own per-frame count,
+       and every refusal explained by a limit, a share or the kept cells
    * - flush
      - tb_bqm
      - egress flush under traffic drops every queued copy
