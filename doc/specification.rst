@@ -910,8 +910,10 @@ bad.
   cells have been read.
 - A copy is made only when every rule that applies to it admits it.
   QUEUE_FRAME_LIMIT, PORT_CELL_LIMIT and the kept cells do not apply to PTP
-  copies or to copies of supervision frames from the local ingress, which
-  have their shares instead (see `PTP share`_ and `Sending`_).
+  copies or to copies of supervision frames from the local ingress to A and
+  B, which have their shares instead (see `PTP share`_ and `Sending`_). The
+  generator sends no supervision frame to C, and such a copy would be an
+  ordinary copy of priority 7.
 - The buffer decides one copy per core cycle, in the order in which the
   forwarding engine asks for them, which is the order of its commit
   pipeline. A decision sees every copy decided before it and every release
