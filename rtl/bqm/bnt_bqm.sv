@@ -377,8 +377,11 @@ module bnt_bqm
     end
   end
 
+  // Every request is written into the free entry at the write pointer, and only an
+  // accepted one moves the pointer past it. This keeps the late accept off the write
+  // enables of the whole entry.
   always_ff @(posedge i_clk) begin
-    if (rsv_accept) begin
+    if (i_rsv_valid) begin
       rsv_mem_r[rsv_wptr_r[RSV_PTR_W-1:0]].state <= ENTRY_RESERVED;
       rsv_mem_r[rsv_wptr_r[RSV_PTR_W-1:0]].req   <= i_rsv_req;
     end
