@@ -1695,6 +1695,80 @@ module tb_bqm;
   endtask
 
   // ---------------------------------------------------------------------------
+  // SUPERVISION QUEUE AND SHARE
+  // ---------------------------------------------------------------------------
+  // Port A holds priority-7 copies behind a stalled reader. Supervision copies of the local
+  // writer take their share of two copies whatever the port limits say, a third and a long
+  // one are refused, and once the reader runs the queue model checks that both leave
+  // ahead of the waiting priority-7 copies.
+  task automatic sup_queue_check();
+    frame_c frames[$];
+    frame_c copies[$];
+    frame_c big   [$];
+    frame_c long_frame;
+    bit     ok;
+    $display("[%0d] phase supervision queue", cycle);
+    cancel_pct   = 0;
+    commit_delay = 0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ready_pct[p] = 0;
+    end
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    cfg.port_cell_limit = QLIM_W'(3);
+    cfg.queue_frame_limit = QLIM_W'(3);
+    stop  = 1'b0;
+    abort = 1'b0;
+    fork
+      fwd_proc();
+    join_none
+    for (int n = 0; n < 7; n++) begin
+      frames.push_back(fixed_frame(int'(PORT_LOCAL), 60));
+      write_frame(int'(PORT_LOCAL), frames[n]);
+    end
+    long_frame = fixed_frame(int'(PORT_LOCAL), SUP_SHARE_BYTES + 1);
+    write_frame(int'(PORT_LOCAL), long_frame);
+    big.push_back(long_frame);
+    copies = frames;
+
+    // the first copy fills the stalled reader, two more wait in priority 7, the limits full
+    for (int n = 0; n < 3; n++) begin
+      ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PLAIN);
+      if (!ok) begin
+        fail("sup queue: priority-7 copy refused within the limits");
+      end
+    end
+    ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PLAIN);
+    if (ok) begin
+      fail("sup queue: priority-7 copy taken over the limits");
+    end
+
+    // the share takes two copies past full limits, and no third or long one
+    for (int n = 0; n < SUP_SHARE_COPIES; n++) begin
+      ask_copy(copies, int'(PORT_A), 0, ok, CLASS_SUPERVISION);
+      if (!ok) begin
+        fail($sformatf("sup queue: supervision copy %0d refused within its share", n));
+      end
+    end
+    ask_copy(copies, int'(PORT_A), 0, ok, CLASS_SUPERVISION);
+    if (ok) begin
+      fail("sup queue: third supervision copy taken");
+    end
+    ask_copy(big, int'(PORT_B), 0, ok, CLASS_SUPERVISION);
+    if (ok) begin
+      fail("sup queue: supervision copy of more than one cell taken");
+    end
+    repeat (PRIO_SLACK + 10) @(posedge clk);
+
+    foreach (frames[n]) begin
+      post_release(frames[n]);
+    end
+    post_release(long_frame);
+    ready_pct[PORT_A] = 100;
+    drain("supervision queue");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // CONGESTION
   // ---------------------------------------------------------------------------
   // Nothing is read until the kept cells have refused frames. No frame may be dropped at
@@ -1795,6 +1869,9 @@ module tb_bqm;
     set_defaults();
 
     sup_held_check();
+    set_defaults();
+
+    sup_queue_check();
     set_defaults();
 
     // all three egress ports congested, with the reset limits and the largest ones
