@@ -990,6 +990,11 @@ cell must be free again and the kept cells and PTP shares empty.
      - tb_bqm
      - queue frame limit and port cell limit, tail drops, limits lowered
        below the occupancy drop nothing already queued
+   * - supervision queue
+     - tb_bqm
+     - priority-7 copies at full port limits behind a stalled reader, two
+       supervision copies taken by their share, a third and one of 128
+       bytes refused, and both taken ahead of the waiting priority-7 copies
    * - congested, reset limits; congested, largest limits
      - tb_bqm
      - readers of all three egress ports stopped until the kept cells have
