@@ -960,7 +960,8 @@ count from their reservation until they leave the queue for the reader, or
 are cancelled or flushed. Its cells are charged per frame, like the kept
 cells: a frame counts its stored length divided by 128, rounded down, plus
 one cell, once per port however often it is asked for there, from the
-reservation of its first PTP copy to that port until the frame is freed.
+reservation of its first store-and-forward PTP copy to that port until the
+frame is freed. A cut-through copy charges no cells.
 The share is fixed. PTP copies are not counted in QUEUE_FRAME_LIMIT,
 PORT_CELL_LIMIT or the kept cells, so other frames can fill their queues,
 their port limits and the kept cells without taking any room from PTP
