@@ -827,48 +827,6 @@ whatever the port limits say. The cells are split as follows:
      - 124
      - the rest of 512
 
-Frames in flight hold cells but are neither kept nor charged to a share.
-We allow for them as follows:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 70 30
-
-   * - Frames in flight
-     - Cells
-   * - The last frame of each writer from its end until its copies are
-       charged, or until its cut-through copy has been read and the frame
-       freed
-     - 64 (4 x 16)
-   * - Frames of the two parked copies of the hold rule
-     - 32 (2 x 16)
-   * - Two-step Syncs held for their Follow_Up, one cell each
-     - 8
-   * - Frames that are not kept and not held by a share, whose copies were
-       all refused or have all been read, on their way to the free list
-     - 20
-
-The rows are argued from the pipelines, not proved. A writer ends at most
-one frame per 64 core cycles at the rates below, and a frame end is decided
-within far fewer. The eight held slots of the transparent clock bound the
-held Syncs, and the free list takes back one frame every 16 to 24 core
-cycles. The allowance can be exceeded, and a writer can then find fewer
-than 16 free cells at its first word, in these cases:
-
-- a held two-step Sync longer than 127 bytes;
-- frame ends faster than the free list takes frames back for long, such as
-  runts on both ring ports at 1 Gb/s together with interlink frames of
-  fewer than 8 words back to back;
-- frames that end while the duplicate table flushes in a mode transition,
-  for up to about 4,110 core cycles, and wait undecided.
-
-Every frame fits its reservation. A ring frame of more than 2,048 bytes on
-the wire and an interlink frame of more than 2,038 bytes end as
-RX_OVERSIZE, so a good frame is stored in at most 256 words, an empty end
-word included, and its kept or share charge is at most 16 cells. A writer
-discards the words of a longer frame past its 16th cell and marks the frame
-bad.
-
 - At the first word of a frame the ingress port reserves 16 free cells (one
   maximum frame of 2,048 bytes). The unused part of the reservation is
   returned at the frame end. If 16 cells are not free, the frame is dropped
@@ -924,6 +882,48 @@ While the frames in flight stay within their allowance, no frame is
 dropped at admission, and the copies of PTP messages and of the node's
 supervision frames are refused only by their own shares, for every value of
 QUEUE_FRAME_LIMIT and PORT_CELL_LIMIT.
+
+Frames in flight hold cells but are neither kept nor charged to a share.
+We allow for them as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Frames in flight
+     - Cells
+   * - The last frame of each writer from its end until its copies are
+       charged, or until its cut-through copy has been read and the frame
+       freed
+     - 64 (4 x 16)
+   * - Frames of the two parked copies of the hold rule
+     - 32 (2 x 16)
+   * - Two-step Syncs held for their Follow_Up, one cell each
+     - 8
+   * - Frames that are not kept and not held by a share, whose copies were
+       all refused or have all been read, on their way to the free list
+     - 20
+
+The rows are argued from the pipelines, not proved. A writer ends at most
+one frame of 8 words or more per 64 core cycles, because its write slot
+comes every 8 cycles, and a frame end is decided within far fewer. The eight held slots of the transparent clock bound the
+held Syncs, and the free list takes back one frame every 16 to 24 core
+cycles. The allowance can be exceeded, and a writer can then find fewer
+than 16 free cells at its first word, in these cases:
+
+- a held two-step Sync longer than 127 bytes;
+- frame ends faster than the free list takes frames back for long, such as
+  runts on both ring ports at 1 Gb/s together with interlink frames of
+  fewer than 8 words back to back;
+- frames that end while the duplicate table flushes in a mode transition,
+  for up to about 4,110 core cycles, and wait undecided.
+
+Every frame fits its reservation. A ring frame of more than 2,048 bytes on
+the wire and an interlink frame of more than 2,038 bytes end as
+RX_OVERSIZE, so a good frame is stored in at most 256 words, an empty end
+word included, and its kept or share charge is at most 16 cells. A writer
+discards the words of a longer frame past its 16th cell and marks the frame
+bad.
 
 The last 16 cells of PORT_CELL_LIMIT (one maximum frame,
 ``PRIO7_RESERVE_CELLS``) are a reserve for priority 7, that is
