@@ -1,4 +1,4 @@
-// PTP messages and supervision frames into a buffer whose three egress ports are held full
+// PTP messages and supervision frames while all three egress ports are full, held and at line rate
 class test_adm_ptp_reserve extends test_ptp_base;
   localparam bit [47:0] NEIGHBOR_SA = 48'h0200_0000_4000;
   localparam int HEAD_LEN = 300;  // three cells
@@ -216,7 +216,7 @@ class test_adm_ptp_reserve extends test_ptp_base;
       tail[p] = value;
     end
     $display(
-        "ADM_RESERVE limits %0d cells %0d frames: fill %0d/%0d/%0d, %0d PTP messages, %0d supervision frames sent per phase",
+        "ADM_RESERVE limits %0d cells %0d frames: fill %0d/%0d/%0d, %0d PTP messages, %0d supervision frames per burst",
         cell_limit, queue_limit, sent_fill[0], sent_fill[1], sent_fill[2], sent_ptp / 2,
         sent_sup / 2);
     $display("ADM_RESERVE RX_ADM_DROP A %0d B %0d C %0d (model %0d %0d %0d)", adm[0], adm[1],
