@@ -1287,9 +1287,14 @@ Node
        strictly and a two-step Sync must be folded with its Follow_Up
    * - ``irq_pins``, ``irq_underrun``
      - tb_node
-     - interrupt bits 3 to 5, 7 to 13 and 21 raised from the pins, each with
+     - interrupt bits 4, 5, 7 to 13 and 21 raised from the pins, each with
        its write-one-to-clear and ``o_irq`` checks. With ``reg_map`` every
-       bit is raised from the pins. ``irq_underrun`` raises UNDERRUN from
+       bit but ADM_DROP (bit 3) is raised from the pins. Maximum frames into
+       a held interlink are refused by the kept cells (C.TX_TAIL_DROP) with
+       RX_ADM_DROP 0 and bit 3 clear, because no traffic within the
+       allowance for frames in flight reaches an admission drop. The buffer
+       testbench drops frames at admission and raises ``o_adm_drop``.
+       ``irq_underrun`` raises UNDERRUN from
        the pins at 100 Mb/s, with a frame cut through from A to an idle B
        whose receive clock stops for just under the stall timeout, and
        checks TX_UNDERRUN and the bad end of the copy on B

@@ -1889,15 +1889,21 @@ class test_reg_map extends tb_test;
     set_mode(MODE_DANH);
     clear_irq();
 
-    // ADM_DROP: a held interlink with room for the whole buffer, fed with maximum frames for the
-    // node alone, so that B stays idle for the next case
+    // ADM_DROP: maximum frames for the node alone into a held interlink with port limits out of
+    // reach, so that B stays idle for the next case. The kept cells refuse their copies and no
+    // frame is dropped at admission, so the bit stays clear. No traffic within the allowance for
+    // frames in flight reaches an admission drop, and the buffer testbench raises its pin.
     write_full(addr_of("PORT_CELL_LIMIT"), 1023);
     write_full(addr_of("QUEUE_FRAME_LIMIT"), 1023);
     env.sink.hold = 1;
     for (int n = 0; n < 40; n++) ring(0, REMOTE_SA, 2000, ERR_NONE, env.own_mac);
     idle(2000);
-    expect_count("A.RX_ADM_DROP", "maximum frames from A to a held interlink");
-    expect_irq(3, "maximum frames from A to a held interlink");
+    expect_count("C.TX_TAIL_DROP", "maximum frames from A to a held interlink");
+    rd(addr_of("A.RX_ADM_DROP"), value);
+    expect_value(addr_of("A.RX_ADM_DROP"), 0, value, "maximum frames from A to a held interlink");
+    rd(addr_of("IRQ_STATUS"), value);
+    expect_field(addr_of("IRQ_STATUS"), irq_names[3], 0, value[3],
+                 "maximum frames from A to a held interlink");
     env.sink.hold = 0;
     write_full(addr_of("PORT_CELL_LIMIT"), 192);
     write_full(addr_of("QUEUE_FRAME_LIMIT"), 64);
