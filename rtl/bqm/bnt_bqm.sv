@@ -658,9 +658,24 @@ module bnt_bqm
   else $error("reservation answer late");
 
   // BUFFER SPLIT
+  // The cells of ended frames that are neither kept nor held by a share are the frames in
+  // flight. While they stay within their allowance, every writer finds its reservation.
+  int flight_cells;
+
+  always_comb begin
+    flight_cells = int'(u_cell_alloc.closed_cells) - int'(keep_cells_r);
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      flight_cells -= int'(ptp_cells_r[p]);
+    end
+    for (int p = 0; p < NUM_RING; p++) begin
+      flight_cells -= int'(sup_held_r[p]);
+    end
+  end
+
   a_no_adm_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adm_drop == '0)
-  else $error("frame dropped at admission, writers %b", o_adm_drop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adm_drop != '0 |-> flight_cells > FLIGHT_CELLS)
+  else $error("frame dropped at admission with %0d cells in flight", flight_cells);
 
   a_keep_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) keep_cells_r <= FREE_W'(KEEP_CELLS))

@@ -612,6 +612,16 @@ module bnt_cell_alloc
   else
     $error("admission slack %0d off: free %0d reserved %0d", slack_r.count, free_count_r, need_sum);
 
+  // cells of the frames that have ended and are not yet free
+  logic [FREE_W:0] closed_cells;
+
+  always_comb begin
+    closed_cells = (FREE_W + 1)'(alloc_count_r);
+    for (int w = 0; w < NUM_INGRESS; w++) begin
+      closed_cells -= (FREE_W + 1)'(open_r[w] ? used_r[w] : '0);
+    end
+  end
+
   a_slack_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slack_r == slack_of(slack_r.count))
   else $error("admission flags do not match the slack");
