@@ -175,6 +175,8 @@ module tb_bqm;
   int stall_pause;
   int len_max;
   int prio_max;
+  bit fwd_hold;  // the forwarding side decides nothing
+  bit writer_gate;  // a writer waits for the release of its previous frame
 
   // forwarding side
   action_c act_q[$];
@@ -790,6 +792,10 @@ module tb_bqm;
   task automatic fwd_proc();
     running++;
     while (!abort) begin
+      if (fwd_hold) begin
+        @(posedge clk);
+        continue;
+      end
       if (act_q.size() == 0) begin
         if (stop && (running == 1)) begin
           break;
@@ -959,7 +965,7 @@ module tb_bqm;
 
       // A forwarding engine decides a frame end long before the writer ends another
       // frame, so the frames in flight stay within their allowance.
-      while ((last != null) && !last.released && !abort) begin
+      while (writer_gate && (last != null) && !last.released && !abort) begin
         @(posedge clk);
       end
       gap = (w <= int'(PORT_B)) ? 20 + $urandom_range(300) : $urandom_range(200);
@@ -1199,6 +1205,8 @@ module tb_bqm;
     stall_pause = STALL_PAUSE;
     len_max = 2044;
     prio_max = NUM_PRIO - 1;
+    fwd_hold = 1'b0;
+    writer_gate = 1'b1;
   endtask
 
   task automatic start_traffic();
@@ -1812,6 +1820,32 @@ module tb_bqm;
   endtask
 
   // ---------------------------------------------------------------------------
+  // FRAMES IN FLIGHT PAST THEIR ALLOWANCE
+  // ---------------------------------------------------------------------------
+  // The forwarding side stops deciding while the writers go on, so ended frames pile up
+  // undecided until the buffer drops frames at admission. Each drop must leave fewer
+  // than one maximum frame beyond the open reservations (check_admission), and the
+  // buffer's own assertion finds the frames in flight past their allowance.
+  task automatic flight_check();
+    int guard;
+    $display("[%0d] phase frames in flight", cycle);
+    fwd_hold = 1'b1;
+    writer_gate = 1'b0;
+    start_traffic();
+    guard = 0;
+    while ((adm_drops[0] + adm_drops[1] + adm_drops[2] + adm_drops[3] < 20)
+           && (guard < 200_000)) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 200_000) begin
+      fail("frames in flight: no admission drop");
+    end
+    fwd_hold = 1'b0;
+    drain("frames in flight");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   initial begin
@@ -1878,6 +1912,9 @@ module tb_bqm;
     congest_check("congested, reset limits", 64, 192);
     set_defaults();
     congest_check("congested, largest limits", 1023, 1023);
+    set_defaults();
+
+    flight_check();
     set_defaults();
 
     // egress flush under traffic
