@@ -833,7 +833,9 @@ whatever the port limits say. The cells are split as follows:
   whole and counts RX_ADM_DROP. While the frames in flight stay within
   their allowance, the split above keeps 16 cells free for every writer at
   all times and this drop does not occur. An assertion checks in every run
-  that no frame is dropped at admission.
+  that a frame is dropped at admission only when the cells of the frames
+  that have ended, less the kept cells and the cells of the shares, exceed
+  the allowance.
 - A frame is kept from the charge of its first store-and-forward copy that
   is neither a PTP copy nor a copy of a supervision frame from the local
   ingress, until the frame is freed (its cells are back on the free list
