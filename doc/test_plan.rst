@@ -1002,6 +1002,11 @@ cell must be free again and the kept cells and PTP shares empty.
        192, then of 1,023 and 1,023. No frame dropped at admission, the kept
        cells and the PTP share against the testbench's own per-frame count,
        and every refusal explained by a limit, a share or the kept cells
+   * - frames in flight
+     - tb_bqm
+     - the forwarding side decides nothing while the writers go on, until
+       20 frames are dropped at admission, each with less than one maximum
+       frame beyond the open reservations
    * - flush
      - tb_bqm
      - egress flush under traffic drops every queued copy
