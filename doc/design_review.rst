@@ -455,7 +455,8 @@ yet.
        frame stays in its writer's row until it is freed. Frame ends that
        outrun the free list for long are stated as a limit of the
        allowance.
-     - ``bqm_unit`` (congested phases), ``a_no_adm_drop``
+     - ``bqm_unit`` (congested phases, frames in flight),
+       ``a_no_adm_drop``
    * - DR-44
      - A 2,048-byte frame with an empty end word takes 17 cells, one more
        than its reservation and the priority-7 reserve.
