@@ -980,8 +980,10 @@ Buffer and queue unit
 ``tb_bqm`` runs one sequence of phases on every seed (``bqm_unit`` and
 further seeds). A queue model checks every copy for order within its queue,
 strict priority between queues, its descriptor, its words and whether it
-ends good or bad. After each phase the traffic drains and every cell must be
-free again.
+ends good or bad, and the supervision queue ahead of priority 7. A writer
+starts a frame only after its previous frame has been released, as the
+forwarding engine allows. After each phase the traffic drains, and every
+cell must be free again and the kept cells and PTP shares empty.
 
 .. list-table::
    :header-rows: 1
@@ -998,10 +1000,23 @@ free again.
      - tb_bqm
      - queue frame limit and port cell limit, tail drops, limits lowered
        below the occupancy drop nothing already queued
-   * - full buffer
+   * - supervision queue
      - tb_bqm
-     - readers stopped until admission drops start, admission with one
-       maximum frame in reserve
+     - priority-7 copies at full port limits behind a stalled reader, two
+       supervision copies taken by their share, a third and one of 128
+       bytes refused, and both taken ahead of the waiting priority-7 copies
+   * - congested, reset limits; congested, largest limits
+     - tb_bqm
+     - readers of all three egress ports stopped until the kept cells have
+       refused 20 frames, at QUEUE_FRAME_LIMIT and PORT_CELL_LIMIT of 64 and
+       192, then of 1,023 and 1,023. No frame dropped at admission, the kept
+       cells and the PTP share against the testbench's own per-frame count,
+       and every refusal explained by a limit, a share or the kept cells
+   * - frames in flight
+     - tb_bqm
+     - the forwarding side decides nothing while the writers go on, until
+       20 frames are dropped at admission, each with less than one maximum
+       frame beyond the open reservations
    * - flush
      - tb_bqm
      - egress flush under traffic drops every queued copy
@@ -1109,9 +1124,9 @@ Node
    * - ``backpressure``
      - tb_node
      - random ``m_axis`` backpressure with nothing lost, a stalled
-       interlink against QUEUE_FRAME_LIMIT (tail drops), and until the
-       buffer fills (admission drops), every missing frame explained by the
-       counters
+       interlink against QUEUE_FRAME_LIMIT (tail drops), and until the kept
+       cells refuse copies to C, with no admission drop and every missing
+       frame explained by the counters
    * - ``resets``
      - tb_node
      - core, A rx, A tx, B rx and B tx reset alone in mid-traffic, a
@@ -1273,8 +1288,10 @@ Node
        Every B copy must leave A within the 600 ns cut-through latency
    * - ``cut_buffer_full``
      - tb_node
-     - a frame admitted into the last 16 free cells, forwarded and counted
-       once
+     - frames from B for the node held behind a stalled interlink until the
+       kept cells refuse them, each refusal decided by the model, then a
+       frame from A admitted and cut through to the idle B, forwarded and
+       counted once
    * - ``cut_reservation``
      - tb_node
      - a cut-through copy refused because B is in transmit reset, the frame
@@ -1307,21 +1324,25 @@ Node
        strictly and a two-step Sync must be folded with its Follow_Up
    * - ``irq_pins``, ``irq_underrun``
      - tb_node
-     - interrupt bits 3, 4, 6 to 13 and 21 raised from the pins, each with
+     - interrupt bits 4, 6 to 13 and 21 raised from the pins, each with
        its write-one-to-clear and ``o_irq`` checks. With ``reg_map`` every
-       bit is raised from the pins except TS_MISMATCH. Receive resets of A
-       swept over the SFD of a frame must each count RX_TRUNC from the
-       first cut after the SFD event has entered its synchronizer, and must
-       raise RX_ERROR and leave RX_TS_MISMATCH and TS_MISMATCH at 0. We
-       found no stimulus within the specification that still pairs an SFD
-       event of a ring port wrongly, so no test raises TS_MISMATCH from the
-       pins. Right after the resets ten two-step Syncs without Follow_Ups
-       go to A, then ten to B, and each port must count exactly 8
-       SYNC_HELD, 8 FU_TIMEOUT, 2 HELD_FULL and no CTX_FULL.
-       ``irq_underrun`` raises UNDERRUN from the pins at 100 Mb/s, with a
-       frame cut through from A to an idle B whose receive clock stops for
-       just under the stall timeout, and checks TX_UNDERRUN and the bad end
-       of the copy on B
+       bit is raised from the pins except ADM_DROP (bit 3) and TS_MISMATCH
+       (bit 5). Maximum frames into a held interlink are refused by the kept
+       cells (C.TX_TAIL_DROP) with RX_ADM_DROP 0 and bit 3 clear, because no
+       traffic within the allowance for frames in flight reaches an
+       admission drop. The buffer testbench drops frames at admission and
+       raises ``o_adm_drop``. Receive resets of A swept over the SFD of a
+       frame must each count RX_TRUNC from the first cut after the SFD event
+       has entered its synchronizer, and must raise RX_ERROR and leave
+       RX_TS_MISMATCH and TS_MISMATCH at 0. We found no stimulus within the
+       specification that still pairs an SFD event of a ring port wrongly,
+       so no test raises TS_MISMATCH from the pins. Right after the resets
+       ten two-step Syncs without Follow_Ups go to A, then ten to B, and each
+       port must count exactly 8 SYNC_HELD, 8 FU_TIMEOUT, 2 HELD_FULL and no
+       CTX_FULL. ``irq_underrun`` raises UNDERRUN from the pins at 100 Mb/s,
+       with a frame cut through from A to an idle B whose receive clock
+       stops for just under the stall timeout, and checks TX_UNDERRUN and
+       the bad end of the copy on B
    * - ``pdelay_tx_reset``
      - tb_node
      - a Pdelay_Req into two-step B with B's transmit reset swept against
@@ -1335,6 +1356,24 @@ Node
        to A at 30 % and PCP 7 bursts from C, and grandmasters behind C and on
        B with Syncs placed around each round start. Every Sync leaves A and
        B once and A sends one Follow_Up per Sync (design review DR-21)
+   * - ``adm_ptp_reserve``, ``adm_ptp_reserve_max``
+     - tb_node
+     - all three egress ports held while best-effort frames fill them, A up
+       to PORT_CELL_LIMIT and then every port until the kept cells refuse
+       each further copy, at the reset limits and at 1,023 for both limits.
+       Supervision frames from A, B and C arrive before and after the fill,
+       then one-step and two-step Syncs with Follow_Ups on every port and a
+       Pdelay_Req on A and B, with A in two-step egress. After the ports are
+       released every PTP message and supervision frame must leave, every
+       forwarded event message's correctionField must match the model, and
+       RX_ADM_DROP and TX_TAIL_DROP of every port must equal the model's
+       counts exactly, with no decision left undecided. The same messages
+       run through idle ports first. A line-rate phase follows, with
+       best-effort frames back to back into A, B and C, the interlink read at
+       about 490 Mb/s, and Syncs, Pdelay_Reqs and neighbour supervision
+       frames every 20 us. Every supervision frame must leave both of its
+       egress ports, every PTP message must leave, and the tail drops must
+       equal the model's
    * - ``nt_resume``
      - tb_node
      - a node learned from a frame that a reset may have cut leaves its node
@@ -1643,10 +1682,9 @@ of it once it has been read, so some predictions are ranges:
 
 - A frame's window opens 128 byte times before the copy ahead of it left. It
   closes 30 us plus the wire time of a maximum frame and four supervision
-  frames after the request, later by the wire time of every PTP or
-  priority-7 frame that leaves the port while the copy waits. A paced
-  round's departure under load is therefore checked only against frames of
-  lower priority and idle time on the port.
+  frames after the request, later by the wire time of one PTP message that
+  leaves the port while the copy waits. Priority-7 frames do not move it,
+  because the supervision queue goes ahead of them.
 - A port that lets go within a frame time of the end of its wait, or that
   was left out, may or may not get the next copy, which is then optional.
   An optional copy does not hold up the model's next request.
@@ -1655,15 +1693,27 @@ of it once it has been read, so some predictions are ranges:
   optional, and it counts and takes a SupSequenceNumber only once a copy of
   it leaves.
 - PTP copies are counted against their share of 32 copies and 32 cells
-  only, and other copies against QUEUE_FRAME_LIMIT and PORT_CELL_LIMIT. The
-  node's own supervision copies count one cell each. The model does not
-  hold generated PTP messages in its port queues, so it counts the PTP share
-  short by those.
+  only, and other copies against QUEUE_FRAME_LIMIT, PORT_CELL_LIMIT and the
+  kept cells, each frame counted once. The node's own supervision copies
+  are in none of these. The model does not hold generated PTP messages in
+  its port queues, so it counts the PTP share short by those, and by a PTP
+  frame whose copy to the port has left while another of its copies waits.
+  A copy that may pass a limit is lossy, and its absence counts
+  TX_TAIL_DROP.
+- While a test holds all three egress ports (transmit clocks of A and B
+  stopped, ``m_axis`` not ready), no frame is freed and each port reads at
+  most the first cell of its head copy. The model then decides every limit
+  itself from the copies it still expects: a refused copy counts
+  TX_TAIL_DROP at once and one that fits must leave. Where the length with
+  or without the FCS, the head cell or a generated PTP message could change
+  a decision, the model counts it as undecided, and such a test fails on
+  any undecided decision.
 
 ``ptp_sup_load`` runs paced rounds of 65 frames on 100 Mb/s ring ports in
 HSR-SAN, with A in two-step egress, PCP 7 transit load from B to A and PCP 7
-bursts from the interlink. Its rounds outlast LIFE_CHECK, so later rounds
-wait and merge.
+bursts from the interlink. Its supervision frames go ahead of that load in
+the supervision queue, and SUP_SENT read 129 at the end of its run on the
+RTL with that queue.
 
 The ring and QuadBox tops have no model per node, so each of their tests ends with
 checks that need none: LRE_ERRORS equals the sum of the six ordered error
@@ -1708,8 +1758,16 @@ received, and NODE_COUNT equals NODE_ADDED less NODE_REMOVED.
    * - ``ptp_sup_load``
      - tb_node
      - paced rounds with 64 proxy entries under PCP 7 load at 100 Mb/s,
-       rounds that wait and merge, every Sync, Follow_Up and forwarded event
+       every Sync, Follow_Up and forwarded event
        message delivered on A and B, TX_TAIL_DROP, SUP_SENT and GEN_FRAMES
+   * - ``sup_turn_pcp7``
+     - tb_node
+     - HSR-SAN at 1 Gb/s with 64 proxied nodes, PCP 7 frames of 200 to
+       1,500 bytes from the proxied sources on C at the ring line rate, and
+       three rounds of 65 frames at a LifeCheck interval of 450 ticks of
+       1,024 cycles (1.2 ms). The frame of the node and of every proxied
+       node must leave A and B once in each interval, which is what a
+       neighbour's node table needs to keep every entry
    * - ``ring_node_table``
      - tb_ring
      - every node's table holds the others with both paths alive, a cut of

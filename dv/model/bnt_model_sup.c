@@ -1,5 +1,8 @@
 #include "bnt_model_sup.h"
 
+#include "bnt_model.h"
+#include "bnt_node_regs.h"
+
 #include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -45,6 +48,7 @@ enum { CNT_SUP_SENT, CNT_SUP_RX, CNT_NODE_ADDED, CNT_NODE_REMOVED, CNT_TABLE_FUL
 #define ROUND_FRAMES 65
 #define MAX_SEGMENTS 64
 #define MAX_EXPECT 4096
+#define SUP_SHARE_COPIES 2
 
 /* STATE */
 typedef struct {
@@ -73,6 +77,7 @@ typedef struct {
   long long late_ps;
   unsigned number;  // frame of the round sequence, shared by the copies on A and B
   int optional;
+  int passed;  // a PTP message left ahead of it
 } sup_expect_t;
 
 static entry_t table[ENTRIES];
@@ -381,6 +386,12 @@ static void request(const bnt_sup_state_t *state, long long lo_ps, long long hi_
     item.len = SUP_FRAME;
     item.number = number;
     item.optional = !((certain >> port) & 1);
+    // The supervision share refuses a third copy. The node may have read a copy that the model
+    // still holds, so the refusal and its TX_TAIL_DROP are open.
+    if (expect_count[port] >= SUP_SHARE_COPIES) {
+      item.optional = 1;
+      bnt_model_dont_care((int)BNT_PORT_CNT(port, BNT_CNT_TX_TAIL_DROP));
+    }
     item.early_ps = lo_ps - TICK_SLACK_PS;
     item.late_ps = hi_ps + TICK_SLACK_PS + ROUND_QUEUE_PS + wire_ps(speed, 2100) +
                    4 * wire_ps(speed, SUP_FRAME + 24);
@@ -674,11 +685,16 @@ uint32_t bnt_model_sup_generated(uint32_t *extra) {
   return generated;
 }
 
-// A frame of the PTP queue or of priority 7 left ahead of the copies still predicted
+// A PTP message left ahead of the copies still predicted. The supervision queue goes ahead of
+// priority 7, and after a PTP copy the turn goes to a waiting supervision copy, so each copy
+// waits for one PTP message at most, beside the frame in transmission.
 void bnt_model_sup_overtaken(int port, int len) {
   if (port < 0 || port > 1) return;
-  for (int i = 0; i < expect_count[port]; i++)
+  for (int i = 0; i < expect_count[port]; i++) {
+    if (expects[port][i].passed) continue;
+    expects[port][i].passed = 1;
     expects[port][i].late_ps += wire_ps(last_state.speed[port], len + 24);
+  }
 }
 
 // Own supervision copies that a ring egress port may still hold

@@ -41,7 +41,11 @@ module bnt_cell_alloc
     input  handle_t    [ NUM_EGRESS-1:0]                 i_ref_dec_handle,
     // frame whose last reference went, as the free process takes it
     output logic                                         o_frame_free,
-    output handle_t                                      o_frame_free_handle
+    output handle_t                                      o_frame_free_handle,
+    // frame whose cells go back on the free list
+    output logic                                         o_splice,
+    output handle_t                                      o_splice_handle,
+    output logic       [      LEN_W-1:0]                 o_splice_len
 );
 
   localparam int GROUP = (CELLS < 32) ? CELLS : 32;
@@ -112,6 +116,7 @@ module bnt_cell_alloc
   handle_t free_handle_r;
   handle_t splice_tail_r;
   logic [NCELL_W-1:0] splice_cells_r;
+  logic [LEN_W-1:0] splice_len_r;
   logic [GROUPS-1:0] group_any_r;
   logic [GROUPS-1:0][GROUP_IDX_W-1:0] group_idx_r;
   logic pick_valid_r;
@@ -419,6 +424,7 @@ module bnt_cell_alloc
       free_handle_r  <= '0;
       splice_tail_r  <= '0;
       splice_cells_r <= '0;
+      splice_len_r   <= '0;
     end else begin
       case (free_state_r)
         FREE_IDLE: begin
@@ -435,6 +441,7 @@ module bnt_cell_alloc
         FREE_CAPTURE: begin
           splice_tail_r  <= info_rdata.tail;
           splice_cells_r <= info_rdata.ncells;
+          splice_len_r   <= info_rdata.len;
           free_state_r   <= FREE_SPLICE;
         end
         FREE_SPLICE: begin
@@ -564,6 +571,10 @@ module bnt_cell_alloc
   assign o_info_len = info_rdata.len;
   assign o_info_bad = info_rdata.bad;
 
+  assign o_splice        = do_splice;
+  assign o_splice_handle = free_handle_r;
+  assign o_splice_len    = splice_len_r;
+
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -600,6 +611,16 @@ module bnt_cell_alloc
     (FREE_W + 1)'(slack_r.count) + (FREE_W + 1)'(need_sum) == (FREE_W + 1)'(free_count_r))
   else
     $error("admission slack %0d off: free %0d reserved %0d", slack_r.count, free_count_r, need_sum);
+
+  // cells of the frames that have ended and are not yet free
+  logic [FREE_W:0] closed_cells;
+
+  always_comb begin
+    closed_cells = (FREE_W + 1)'(alloc_count_r);
+    for (int w = 0; w < NUM_INGRESS; w++) begin
+      closed_cells -= (FREE_W + 1)'(open_r[w] ? used_r[w] : '0);
+    end
+  end
 
   a_slack_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slack_r == slack_of(slack_r.count))
