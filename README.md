@@ -73,10 +73,14 @@ What is built and tested now:
   node table counters, and 24 interrupt sources with status, enable and
   write-one-to-clear.
 - A PTP queue per egress port served ahead of every priority, with one copy
-  of priority 7 after each PTP copy and one local copy after at most four
-  transit copies, and a fixed share of 32 copies and 32 cells that
-  supervision and user frames cannot take. A reserve of 16 cells of PORT_CELL_LIMIT keeps priority 7
-  ahead of best-effort copies.
+  of the supervision queue or priority 7 after each PTP copy and one local
+  copy after at most four transit copies, and a fixed share of 32 copies and
+  32 cells that no other copy can take. A supervision queue on A and B for
+  the node's own supervision frames, served ahead of priority 7 with a share
+  of two copies. The buffer sets aside the four writers' reservations and
+  these shares, and all other frames keep at most 224 cells between them,
+  whatever PORT_CELL_LIMIT says. A reserve of 16 cells of PORT_CELL_LIMIT
+  and of the kept cells keeps priority 7 ahead of best-effort copies.
 - Two-sided reset handshakes on every clock-domain crossing.
 
 ## Documents
@@ -142,21 +146,25 @@ The commands of the simulator and the synthesis and layout tools are in
 Each line is a missing feature, a missed target or a known weakness, with its
 reason. None of them makes `make test` fail.
 
-- With the reset limits, three ring and interlink egress ports at 192 cells
-  of PORT_CELL_LIMIT each, three PTP shares of 32 cells and four open
-  reservations of 16 cells add up to 736 cells against the 512 of the
-  buffer. When all three egress ports are congested at once, any frame, a
-  PTP message included, can be dropped at admission (RX_ADM_DROP). Software
-  that must rule this out keeps 3 x PORT_CELL_LIMIT at or below 352 cells
-  (design review DR-36).
-- Under PCP 7 load from the interlink, supervision frames wait behind it in
-  the local priority-7 queue, so a paced round can take far longer than its
-  LifeCheck interval, and the next round waits. In `ptp_sup_load` 42
-  supervision frames left in about 2.5 ms where two rounds of 65 were due.
-- Supervision pacing takes a generated supervision frame as settled 128
-  core cycles after its end record. A forwarding engine that reserves its
-  copies later lets a round run one frame ahead. Nothing is lost, and no
-  assertion checks the bound.
+- Supervision pacing takes a generated supervision frame as settled 128 core
+  cycles after its end record. The assertion `a_sup_settle_bound` checks in
+  every simulation run that the forwarding engine asks for every copy within
+  that time (about 5 cycles were seen), but no proof covers the bound.
+- The buffer keeps 16 free cells for every writer only while the frames in
+  flight stay within their allowance of 124 cells (specification, Admission
+  and limits). A held two-step Sync longer than 127 bytes, frame ends that
+  outrun the free list for long (runts on both ring ports at 1 Gb/s with
+  back-to-back interlink frames of fewer than 8 words), and frames that wait
+  for the duplicate table's flush in a mode transition can exceed it, and a
+  frame can then still be dropped at admission. No top-level test reaches
+  these cases.
+- Supervision frames forwarded from the ring wait in priority 7 transit and
+  can be tail dropped under transit PCP 7 overload, for example at a speed
+  change between the ring ports (design review DR-48). Only the node's own
+  supervision frames have a queue and share of their own.
+- IRQ_STATUS.ADM_DROP (bit 3) is raised from the pins in no top-level test,
+  because no traffic within the allowance for frames in flight drops a frame
+  at admission. Only the buffer testbench drives `o_adm_drop`.
 - The hold rule keeps one parked copy per ring port. A second copy of the
   same key for the same port while the slot is in use is discarded.
 - A core reset empties the duplicate table, so a node whose injections carry
@@ -296,8 +304,12 @@ reason. None of them makes `make test` fail.
   `make test` took 57 minutes, `make mutants` 21 and `make formal` 4, and
   the coverage build of the node alone 8 to 25 minutes. The ring, QuadBox
   and LAN runs and the full residence runs take most of it.
-- The reference model checks a paced supervision frame's lateness only
-  against lower-priority frames and idle time on its port, counts the PTP
-  share short by generated PTP messages, keeps its PTP counters through
-  CLEAR_COUNTERS, and ends a round early on a mode change to a mode
-  without proxies.
+- The reference model counts the PTP share short by generated PTP messages
+  and by a PTP frame whose copy to the port has left while another of its
+  copies waits, keeps its PTP counters through CLEAR_COUNTERS, and ends a
+  round early on a mode change to a mode without proxies. It decides the
+  port limits and the kept cells itself only while a test holds all three
+  egress ports (`adm_ptp_reserve`, `adm_ptp_reserve_max`,
+  `cut_buffer_full`). Under flowing load a copy that may be refused is
+  optional and its absence counts TX_TAIL_DROP, and a refusal by the
+  supervision share is left open.
