@@ -4,9 +4,11 @@
 SIM      ?= poppy
 SYNTH    ?= gatesyn
 TESTLIST := dv/tests/tests.list
-# The ring, QuadBox and LAN tops run longest, so their tests start first.
-TESTS    := $(shell awk '!/^[[:space:]]*\#/ && NF { if ($$2 ~ /^tb_(clock_lan|ring|quad)$$/) first = first " " $$1; \
-              else rest = rest " " $$1 } END { print first rest }' $(TESTLIST) 2>/dev/null)
+# Lines with their own wall-clock limit run longest, then the ring, QuadBox and LAN
+# tops, so their tests start first.
+TESTS    := $(shell awk '!/^[[:space:]]*\#/ && NF { if ($$0 ~ /[+]WALL_LIMIT_S=/) longest = longest " " $$1; \
+              else if ($$2 ~ /^tb_(clock_lan|ring|quad)$$/) first = first " " $$1; \
+              else rest = rest " " $$1 } END { print longest first rest }' $(TESTLIST) 2>/dev/null)
 
 .PHONY: test elab force
 
@@ -15,7 +17,9 @@ TESTS    := $(shell awk '!/^[[:space:]]*\#/ && NF { if ($$2 ~ /^tb_(clock_lan|ri
 # ---------------------------------------------------------------------------
 # tests.list columns: name top seed expect [plusargs..]; expect is "pass", or
 # "known" for a listed known issue, which runs and is reported but does not fail.
-# The plusarg +RANDOM_STATE starts the design from a random two-state value.
+# The plusarg +RANDOM_STATE starts the design from a random two-state value, and
+# +WALL_LIMIT_S sets the wall-clock limit of the run (default 2,400 s), which only
+# the longest regression lines need. The simulator ignores both.
 test:
 	@rm -rf $(BUILD)/test; mkdir -p $(BUILD)/test
 	@test -s $(TESTLIST) || { echo "no test list $(TESTLIST)"; exit 1; }
@@ -40,8 +44,9 @@ test-%: force
 	esac; \
 	state=; case " $$* " in *" +RANDOM_STATE "*) \
 	  state="--two-state=random:$$seed --two-state-module $$dut" ;; esac; \
+	limit=2400; for word in "$$@"; do case $$word in +WALL_LIMIT_S=*) limit=$${word#*=} ;; esac; done; \
 	start=$$(date +%s); \
-	if timeout 2400 $(SIM) sim $$files $$state --top $$top --seed $$seed +out_dir=$$out "$$@" > $$out/sim.log 2>&1; \
+	if timeout $$limit $(SIM) sim $$files $$state --top $$top --seed $$seed +out_dir=$$out "$$@" > $$out/sim.log 2>&1; \
 	then status=PASS; else status=FAIL; fi; \
 	if [ $$status = PASS ] && ls $$out/*.pcap > /dev/null 2>&1; then \
 	  python3 dv/scripts/check_pcap.py $$out > $$out/pcap.log 2>&1 || status=FAIL; \
