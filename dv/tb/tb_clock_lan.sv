@@ -396,7 +396,7 @@ module tb_clock_lan #(
   // 500 Syncs, and the decision is taken on the variance pooled over both nodes. Each node's
   // figures are printed too.
   localparam int JITTER_NOISE_PS = 20_000;
-  localparam int JITTER_SYNCS = 500;
+  localparam int JITTER_SYNCS = 500;  // per phase, +SYNCS overrides
   localparam int JITTER_SETTLE_SYNCS = 64;
   localparam longint JITTER_PPS_PS = 64'd1_200_000_000;
 
@@ -408,7 +408,12 @@ module tb_clock_lan #(
     bit [31:0] updates[2][NODES];  // servo updates (SAMPLE) in each phase
     real pooled[2];
     string label[2] = '{"two paths", "one path"};
+    int syncs;
 
+    if (!$value$plusargs("SYNCS=%d", syncs)) syncs = JITTER_SYNCS;
+    if (syncs <= JITTER_SETTLE_SYNCS)
+      scoreboard.error($sformatf(
+          "+SYNCS=%0d leaves no Sync after the %0d of settling", syncs, JITTER_SETTLE_SYNCS));
     gm = new_gm("gm_ab", 64'h0200_00FF_FE00_0AB1, 100);
     servo = new();
     servo.kp = 32'hFFFF_0000;
@@ -433,7 +438,7 @@ module tb_clock_lan #(
         gm.paths[k].replay(seed * 16 + k, gm.sync_seq);
         if (phase == 1 && gm.paths[k].port == PORT_B) gm.paths[k].up = 0;
       end
-      #(longint'(JITTER_SYNCS) * SYNC_NS * 1000);
+      #(longint'(syncs) * SYNC_NS * 1000);
       for (int n = 0; n < NODES; n++) begin
         bit [31:0] value;
         tb_slots::axil[n].read(ADDR_PTP_COUNTER + 4 * COUNT_SERVO_SAMPLE, value);
@@ -458,7 +463,7 @@ module tb_clock_lan #(
                updates[0][n], updates[1][n]);
     $display("CLOCK jitter pooled: two paths std %.3f ns, one path std %.3f ns, ratio %.3f, uncorrected error per path +-%0d ns, %0d Syncs per phase, %0d nodes",
              pooled[0], pooled[1], pooled[1] == 0.0 ? 0.0 : pooled[0] / pooled[1],
-             JITTER_NOISE_PS / 1000, JITTER_SYNCS - JITTER_SETTLE_SYNCS, NODES);
+             JITTER_NOISE_PS / 1000, syncs - JITTER_SETTLE_SYNCS, NODES);
     if (pooled[0] >= pooled[1])
       scoreboard.error($sformatf(
                        "two paths give no smaller time error spread (%.3f ns) than one (%.3f ns)",
