@@ -9,6 +9,7 @@ A row whose test is a listed known issue is planted but not run and is reported 
 pending, which does not fail. A stale row (its line is gone) fails and is
 never counted as killed.
 """
+import argparse
 import pathlib
 import re
 import sys
@@ -52,9 +53,26 @@ def exemptions(table: pathlib.Path) -> dict:
 
 
 def main() -> int:
-    out_dir, table = pathlib.Path(sys.argv[1]), pathlib.Path(sys.argv[2])
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("out_dir", type=pathlib.Path, help="folder holding one folder per row")
+    parser.add_argument("table", type=pathlib.Path, help="the mutant table")
+    parser.add_argument("--only", type=pathlib.Path,
+                        help="file of the row ids that were run, one a line (default every row)")
+    args = parser.parse_args()
+    out_dir, table = args.out_dir, args.table
     rows = [line.split("\t") for line in table.read_text().splitlines()
             if line and not line.startswith("#")]
+    if args.only is not None:
+        picked = set(args.only.read_text().split())
+        unknown = sorted(picked - {row[0] for row in rows})
+        if unknown:
+            print(f"mutants: {', '.join(unknown)} not in {table}")
+            return 1
+        print(f"mutants: {len(picked)} of {len(rows)} rows run")
+        rows = [row for row in rows if row[0] in picked]
+        if not rows:
+            print("mutants: no row to run")
+            return 0
     exempt = exemptions(table)
     waived = [mutant_id for mutant_id, (kind, _) in exempt.items() if kind == "waived"]
     if len(waived) > 2:
