@@ -8,12 +8,55 @@ NODE_F   := rtl/bnt_node.f
 MACROS_F := rtl/sim_macros.f
 SHIPPED  := bnt_node:$(NODE_F) bnt_bqm:rtl/bqm.f bnt_dup:rtl/dup.f
 
-.PHONY: all lint lint-verilator lint-slang test elab model formal equiv coverage clean
+.PHONY: all ci regress seeds lint lint-verilator lint-slang test elab model formal equiv coverage clean
 
 all: lint elab test
 
 include tools/flow.mk
 include tools/synth.mk
+
+# ---------------------------------------------------------------------------
+# CI AND RELEASE RUNS
+# ---------------------------------------------------------------------------
+# CI runs the tests of dv/tests/ci.list, every proof and the mutant rows whose RTL file
+# changed since the last full mutant run, all in one parallel make so that the long
+# runs start first. The release run (regress) runs every target in full.
+CI_LIST   := dv/tests/ci.list
+SEED_LIST := dv/tests/seeds.list
+CI_TESTS  := $(shell sed 's/\#.*//' $(CI_LIST) 2>/dev/null)
+
+ci: lint elab
+	@start=$$(date +%s); status=0; \
+	rm -rf $(BUILD)/test $(BUILD)/formal $(BUILD)/mutants; \
+	mkdir -p $(BUILD)/test $(BUILD)/formal $(BUILD)/mutants; \
+	test -n "$(CI_TESTS)" || { echo "no test in $(CI_LIST)"; exit 1; }; \
+	python3 dv/mutants/pick.py $(MUTANT_TABLE) README.md --out $(BUILD)/mutants/picked || exit 1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(CI_TESTS)) \
+	  $$(sed 's/^/mutant-/' $(BUILD)/mutants/picked) $(addprefix formal-,$(FORMAL_NAMES)) || true; \
+	python3 dv/scripts/ptp_residence.py $(BUILD)/test $(TESTLIST) --only $(CI_LIST) || status=1; \
+	python3 dv/scripts/summarize.py $(BUILD)/test $(TESTLIST) --only $(CI_LIST) || status=1; \
+	$(call formal_tally) || status=1; \
+	python3 dv/mutants/tally.py $(BUILD)/mutants $(MUTANT_TABLE) --only $(BUILD)/mutants/picked || status=1; \
+	echo "ci wall time $$(( $$(date +%s) - start )) s after lint and elab, JOBS=$(JOBS) on $$(nproc) cores"; \
+	exit $$status
+
+# Every line of dv/tests/seeds.list run at each seed of its range, as its own test.
+seeds:
+	@rm -rf $(BUILD)/seeds; mkdir -p $(BUILD)/seeds
+	@python3 dv/scripts/seed_list.py $(SEED_LIST) $(TESTLIST) --out $(BUILD)/seeds/tests.list
+	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(BUILD)/seeds TESTLIST=$(BUILD)/seeds/tests.list \
+	  $$(awk '!/^#/ && NF {print "test-" $$1}' $(BUILD)/seeds/tests.list) || true
+	@python3 dv/scripts/summarize.py $(BUILD)/seeds/test $(BUILD)/seeds/tests.list
+
+# Each step runs even when an earlier one failed, so that a release run reports them all.
+regress:
+	@start=$$(date +%s); failed=; \
+	for step in lint elab test seeds formal mutants coverage; do \
+	  $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
+	done; \
+	echo "regress wall time $$(( $$(date +%s) - start )) s, JOBS=$(JOBS) on $$(nproc) cores"; \
+	if [ -n "$$failed" ]; then echo "regress failed:$$failed"; exit 1; fi; \
+	echo "regress passed"
 
 # ---------------------------------------------------------------------------
 # LINT
@@ -52,7 +95,7 @@ $(BUILD)/murphi/%.ok: dv/murphi/%.m
 	@touch $@
 
 # ---------------------------------------------------------------------------
-# FORMAL (outside CI)
+# FORMAL
 # ---------------------------------------------------------------------------
 # name:sby file under dv/formal:task. A run passes only on a PASS status, so a
 # failed, undecided or broken proof and an unreached cover all fail.
@@ -64,16 +107,19 @@ FORMAL_RUNS := dup_once:dup/fv_dup_once:bmc dup_cover:dup/fv_dup_once:cover \
                ctx_owner:ctx/fv_tc_ctx:prove ctx_cover:ctx/fv_tc_ctx:cover ctx_spacing:ctx/fv_tc_ctx:spacing
 FORMAL_NAMES := $(foreach run,$(FORMAL_RUNS),$(firstword $(subst :, ,$(run))))
 
+# A missing result counts as a failure.
+formal_tally = pass=0; fail=0; for name in $(FORMAL_NAMES); do \
+	  if grep -q "^PASS " $(BUILD)/formal/$$name.result 2>/dev/null; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); echo "formal $$name failed or did not run"; fi; \
+	done; \
+	echo "formal: $$pass passed, $$fail failed"; test $$fail -eq 0
+
 formal:
 	@rm -rf $(BUILD)/formal; mkdir -p $(BUILD)/formal
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_NAMES)); \
-	pass=0; fail=0; for name in $(FORMAL_NAMES); do \
-	  if grep -q "^PASS " $(BUILD)/formal/$$name.result 2>/dev/null; then pass=$$((pass + 1)); \
-	  else fail=$$((fail + 1)); fi; \
-	done; \
-	echo "formal wall time $$(( $$(date +%s) - start )) s on $$(nproc) cores"; \
-	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+	echo "formal wall time $$(( $$(date +%s) - start )) s, JOBS=$(JOBS) on $$(nproc) cores"; \
+	$(call formal_tally)
 
 formal-%: force
 	@set -- $$(echo "$(FORMAL_RUNS)" | tr ' ' '\n' | awk -F: -v n=$* '$$1 == n {print $$2, $$3}'); \
