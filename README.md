@@ -90,28 +90,48 @@ What is built and tested now:
 
 ## Building and testing
 
-The continuous-integration script `.ci/run` installs tshark and NumPy and
-runs the test commands:
+The test command is `make ci`, which the continuous-integration script
+`.ci/run` calls after it installs tshark, NumPy and git. The release run is
+`make regress`, which runs every target below in full and is run before a
+release, outside CI.
 
 ```
-make lint elab test
-make -j2 mutants formal
-make coverage
+make ci
+make regress
 ```
 
-| target | what it does |
-| --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the node and on the buffer and duplicate table builds |
-| `make elab` | synthesis lint of the whole node: no latch, loop, undriven or multiply driven net |
-| `make test` | every line of `dv/tests/tests.list` in the simulator, with the capture check of each run, the servo model comparison and the union of the residence runs |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each planted in a copy and run against its test |
-| `make formal` | the SymbiYosys proofs and cover tasks of `dv/formal` (own frames, FIFO order, duplicate table, node table, cell allocator, PTP context table) |
-| `make coverage` | the tests of `dv/coverage/runs.list` in Verilator: line and branch coverage of every RTL file against 90 %, and every cover point of `dv/cover`, with the exclusions of `dv/coverage/exclusions.tsv` and the open gaps of `dv/coverage/open.tsv` |
-| `make equiv` | the equivalence proofs of the surviving mutants, from scratch in `BUILD`, outside CI |
-| `make model` | the two Murphi models (needs the `rumur` package), outside CI |
-| `make synth` | full-node synthesis at the slow corner, outside CI |
-| `make pnr` | layout of every unit of `bnt_node` from its own file list (`make pnr-UNIT` for one), report checks at both corners and equivalence of each routed netlist, outside CI |
-| `make gate` | the synthesized whole-node netlist through `basic_danh`, from a random two-state start and from unknown registers, outside CI |
+`make ci` runs the lint and the synthesis lint, and then, in one parallel
+make with the longest runs first, the tests named in `dv/tests/ci.list`, every
+formal task and the mutant rows whose RTL file changed since the last full
+mutant run. The last full mutant run was on commit 169896e. `dv/mutants/pick.py`
+reads that sentence, and picks every row when the sentence or its commit is
+missing or when the mutant table changed since that commit. The CI tests are
+every unit testbench line, short runs of the ring, QuadBox and LAN tops, one
+residence run at each speed, the ingress timestamp runs and a set of node
+tests over every area, with the union of their residence figures checked
+against the error limits.
+
+| target | what it does | where |
+| --- | --- | --- |
+| `make ci` | `lint`, `elab`, the tests of `dv/tests/ci.list`, `formal`, and the mutant rows of the RTL files changed since the last full mutant run | CI |
+| `make regress` | `lint`, `elab`, `test`, `seeds`, `formal`, `mutants` and `coverage`, each run even when an earlier one failed | release |
+| `make lint` | Verilator `-Wall` and slang on the node and on the buffer and duplicate table builds | CI and release |
+| `make elab` | synthesis lint of the whole node: no latch, loop, undriven or multiply driven net | CI and release |
+| `make test` | every line of `dv/tests/tests.list` at full length in the simulator, with the capture check of each run, the servo model comparison and the union of the residence runs | release |
+| `make seeds` | every line of `dv/tests/seeds.list` once more at each seed of its range (1001 to 1020 for the transmit path, transparent clock and randomized node tests), each run checked like a line of the test list | release |
+| `make mutants` | every row of `dv/mutants/mutants.tsv`, each planted in a copy and run against its test | release |
+| `make formal` | the SymbiYosys proofs and cover tasks of `dv/formal` (own frames, FIFO order, duplicate table, node table, cell allocator, PTP context table) | CI and release |
+| `make coverage` | the tests of `dv/coverage/runs.list` in Verilator: line and branch coverage of every RTL file against 90 %, and every cover point of `dv/cover`, with the exclusions of `dv/coverage/exclusions.tsv` and the open gaps of `dv/coverage/open.tsv` | release |
+| `make equiv` | the equivalence proofs of the surviving mutants, from scratch in `BUILD` | outside both |
+| `make model` | the two Murphi models (needs the `rumur` package) | outside both |
+| `make synth` | full-node synthesis at the slow corner | outside both |
+| `make pnr` | layout of every unit of `bnt_node` from its own file list (`make pnr-UNIT` for one), report checks at both corners and equivalence of each routed netlist | outside both |
+| `make gate` | the synthesized whole-node netlist through `basic_danh`, from a random two-state start and from unknown registers | outside both |
+
+A test line may carry `+WALL_LIMIT_S=N` to raise its wall-clock limit from
+2,400 s. Only the 1,000-frame ingress timestamp run at 10 Mb/s needs it.
+A seed that fails in `make seeds` gets its own line in the test list, named
+`NAME_sSEED` and marked `known`, which the sweep then leaves to that line.
 
 The commands of the simulator and the synthesis and layout tools are in
 `tools/` (see `tools/README.rst`).
