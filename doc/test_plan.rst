@@ -781,8 +781,8 @@ before any mutant is run. A row leaves it only if the mutant does not build
 or its line is gone, and later draws only add rows. Each mutant is applied
 to a copy of the RTL and run against its test. A survivor gets a new test or
 is proved equivalent with eqy or mcy. At most two survivors are waived, each
-with a reason. A unit's share of the mutants joins CI in the landing where
-its own tests first pass.
+with a reason. Every row runs before a release, and CI runs the rows whose
+RTL file changed since the last full run (see `CI targets`_).
 
 The first draw covers the receive, buffer, duplicate, forwarding, transmit,
 register and crossing units (M01 to M30). A second draw adds two rows to
@@ -816,6 +816,10 @@ The reasons of the equivalence proofs and of the waivers are in
 CI targets
 ----------
 
+CI runs ``make ci``, which must stay within 30 minutes on 8 cores and leave
+a 2-core machine well inside the 120 minutes that CI allows. Every line of
+the test list still runs before a release, in ``make regress``.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 16 68
@@ -824,41 +828,74 @@ CI targets
      - Where
      - Contents
    * - lint
-     - CI
+     - CI, release
      - Verilator ``-Wall`` and slang on the node and on the two unit
        builds
    * - elab
-     - CI
+     - CI, release
      - synthesis reads the whole design and finds no latch, loop,
        undriven or multiply driven net
+   * - ci
+     - CI
+     - lint and elab, then the tests named in ``dv/tests/ci.list``, every
+       formal task and the mutant rows whose RTL file changed since the
+       last full mutant run, in one parallel make
    * - test
-     - CI
-     - every line of the test list
-   * - model
-     - outside CI
-     - the two Murphi models
+     - release
+     - every line of the test list at full length
+   * - seeds
+     - release
+     - the lines of ``dv/tests/seeds.list`` at 20 more seeds each
    * - formal
-     - CI
+     - CI, release
      - ``fv_own_frame``, ``fv_fifo``, ``fv_dup_once``, ``fv_node_table``,
        ``fv_cell_alloc`` and ``fv_tc_ctx``, with their cover tasks
-   * - coverage
-     - CI
-     - line and branch coverage of every RTL file in Verilator, and every
-       cover point, against the exclusions and the open gaps
    * - mutants
-     - CI
+     - release (CI for the rows of changed files)
      - the mutant table against its tests; equivalent and waived survivors
        from ``dv/mutants/exempt.tsv``
+   * - coverage
+     - release
+     - line and branch coverage of every RTL file in Verilator, and every
+       cover point, against the exclusions and the open gaps
+   * - model
+     - outside both
+     - the two Murphi models
    * - equiv
-     - outside CI
+     - outside both
      - the eqy proofs of the 18 equivalent survivors (the first nine took
        about 40 minutes on 8 cores)
+
+The CI tests are:
+
+- every line of the unit testbenches (buffer, duplicate table, node table,
+  registers, servo, transparent clock, transmit path and supervision);
+- a short run of each multi-node top: ``ring_short`` (20 frames per ring
+  node instead of 100), ``quad_skew_short`` (6 frames instead of 30) and
+  ``lan_clock_jitter_short`` (200 Syncs per phase instead of 500);
+- one residence run at each speed, ``tc_residence_1000_s41`` and
+  ``tc_residence_100_s48``, whose union must cover the six port pairs at
+  both speeds, keep every error within 6 ns and the mean within 1 ns, and
+  reach the runs' own MIN_CHECKS, since only the union of all eleven runs
+  reaches 10,000 messages;
+- ``ingress_ts_1000`` with 1,000 frames per port, and ``ingress_ts_100``
+  and ``ingress_ts_10`` with 400 and 40, whose mean limit is widened to
+  four standard errors by the same rule as at 1,000 frames;
+- the node tests of every area that run in under about a minute, and
+  ``ptp_gm_interlink``, ``cut_both_ways``, ``tc_one_step_cut``,
+  ``node_stall`` and ``pdelay_resp_drop`` from the longer ones.
+
+The mutant rows are picked by ``dv/mutants/pick.py`` from the commit that
+the README names for the last full mutant run. When that commit is missing
+or the mutant table changed since, every row runs.
 
 Release runs
 ------------
 
-A release also passes the targets below, outside CI. The table gives the
-last run of each and what was not run.
+A release also passes the targets below, outside CI. ``make regress`` runs
+lint, elab, test, seeds, formal, mutants and coverage one after another, and
+the others run on their own. The table gives the last run of each and what
+was not run.
 
 .. list-table::
    :header-rows: 1
@@ -867,6 +904,31 @@ last run of each and what was not run.
    * - Target
      - Contents
      - Last run
+   * - ``make regress``
+     - every target of CI in full, the seed sweep and coverage
+     - not yet run in one call; its parts ran on their own as below
+   * - ``make test``
+     - every line of the test list at full length, with the long runs of
+       the ring, QuadBox and LAN tops, all eleven residence runs, and the
+       1,000-frame ingress timestamp runs at 100 and 10 Mb/s
+       (``ingress_ts_100_long``, ``ingress_ts_10_long``)
+     - the 130 lines before this split, on the RTL of this release: 125
+       passed, and ``ring``, ``ring_node_table``, ``ring_san_proxy_full``,
+       ``quad_skew`` and ``quad_backpressure`` passed in the simulator but
+       failed their capture check because tshark was missing on that
+       machine; the lines added with the split ran on their own (see the
+       README)
+   * - ``make seeds``
+     - seeds 1001 to 1020 of the seven transmit path lines, ``tc_unit``,
+       ``tc_unit_rand``, and the node tests ``basic_danh_rand``,
+       ``reg_map_rand``, ``backpressure``, ``danp``, ``mode_change`` and
+       ``resets``
+     - the transmit path and transparent clock lines only (180 runs): 176
+       passed, and ``tx_path_mii`` failed at seeds 1004, 1008, 1010 and
+       1017, now known lines of the test list; the node lines were not run
+   * - ``make mutants``
+     - every row of the mutant table
+     - see `Mutants`_
    * - ``make synth``
      - the whole node at the slow corner, 384 MHz
      - missed by 1.4 ps on ``core_clk``, from the receive parser's slew
