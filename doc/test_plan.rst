@@ -916,8 +916,12 @@ was not run.
        passed, and ``ring``, ``ring_node_table``, ``ring_san_proxy_full``,
        ``quad_skew`` and ``quad_backpressure`` passed in the simulator but
        failed their capture check because tshark was missing on that
-       machine; the lines added with the split ran on their own (see the
-       README)
+       machine. The lines added with the split ran one at a time and
+       passed: ``ring_short``, ``quad_skew_short``,
+       ``lan_clock_jitter_short``, ``ingress_ts_100_long`` (means -0.469
+       and -0.505 ns on A and B over 1,000 frames each) and
+       ``ingress_ts_10_long`` (-0.491 and -0.497 ns, 1,807 s of wall
+       time); the four known seed lines were run by ``make seeds`` only
    * - ``make seeds``
      - seeds 1001 to 1020 of the seven transmit path lines, ``tc_unit``,
        ``tc_unit_rand``, and the node tests ``basic_danh_rand``,
