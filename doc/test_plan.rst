@@ -921,7 +921,8 @@ was not run.
        ``lan_clock_jitter_short``, ``ingress_ts_100_long`` (means -0.469
        and -0.505 ns on A and B over 1,000 frames each) and
        ``ingress_ts_10_long`` (-0.491 and -0.497 ns, 1,807 s of wall
-       time); the four known seed lines were run by ``make seeds`` only
+       time). The four known seed lines fail alone as they did in
+       ``make seeds``
    * - ``make seeds``
      - seeds 1001 to 1020 of the seven transmit path lines, ``tc_unit``,
        ``tc_unit_rand``, and the node tests ``basic_danh_rand``,
