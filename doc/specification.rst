@@ -205,6 +205,14 @@ Frame life
    marks the timestamp invalid, counts RX_TS_MISMATCH and resynchronizes
    the pairing. On the interlink, the first beat of a frame plays the part
    of the SFD.
+
+   A ring port keeps up to four SFD events waiting for their first words.
+   A receive reset can cut a frame after its SFD event and before its first
+   word, and that event then waits for a word that never comes. A new event
+   that finds the queue full replaces the oldest, so every such event is
+   older than the next frame and is dropped at its first word. That frame
+   carries no timestamp and counts RX_TS_MISMATCH, and the frames after it
+   are paired again.
 2. The core captures the time base on the synchronized SFD event and
    removes the mean synchronizer delay and the receive PHY latency of the
    port. The result is the ingress timestamp of the frame at its reference
@@ -1057,7 +1065,11 @@ during a slew one more, so any two slews that start within the window are
 taken off exactly. A ninth change empties the port's window and starts it
 again, so for one window length (up to 0.8 us at 10 Mb/s) the timestamps of
 that port leave out the slew from before the restart. A speed change
-empties the window in the same way. A step in the window is not taken
+empties the window in the same way. The parser registers the port speed, so
+its compensation follows a new speed four core cycles later. A frame whose
+SFD came in before the change keeps the compensation of its SFD cycle, and
+because the speed changes only while the port is disabled, such a frame is
+truncated if it is still arriving. A step in the window is not taken
 off. The timestamp then gives the SFD instant in the time of day after the
 step, with the new epoch.
 
@@ -1147,7 +1159,11 @@ the MAC drops before its start (port disabled, crossing inactive) gives no
 report and leaves unpatched. If the port is disabled after the first word
 of a copy reached the MAC, the MAC ends that frame with a bad end word, so
 it leaves with an inverted FCS and ``tx_er`` instead of running on into the
-next frame, and the copy is let go unpatched.
+next frame, and the copy is let go unpatched. This holds for a disable of
+any length. When the enable is back before the next word of the frame, the
+bad end word still takes the place of that word, because the patch has
+already let the copy go. Such a copy still gives its report, with
+``two_step`` set only if it had read its entry before the disable.
 
 Pulses
 ------

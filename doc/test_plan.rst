@@ -40,6 +40,12 @@ Testbench tops
   backpressure and gaps, an AXI4-Lite model, and a scoreboard fed by the
   reference model. A test is chosen with ``+TEST``.
 
+  A test phase ends with a drain. It waits until every predicted frame has
+  left and the egress ports have been quiet for a settle time (5 us unless
+  the test gives another), where a frame still on a ring port's wire
+  counts as activity. Only then are the lossy predictions still waiting
+  taken as tail drops. A drain that would end inside a frame is an error.
+
 ``tb_ring``
   A ring of four DANH nodes and, beside it, a pair of DANP nodes joined by
   PRP LANs A and B, with a monitor on every link. Grandmaster models can
@@ -936,8 +942,8 @@ was not run.
      - see `Mutants`_
    * - ``make synth``
      - the whole node at the slow corner, 384 MHz
-     - missed by 1.4 ps on ``core_clk``, from the receive parser's slew
-       window into its slew total (381,378 cells, 114,201 um2)
+     - met, worst +8 ps on ``core_clk``, from the interlink transmit path's
+       patch report into the context table (380,925 cells, 114,160 um2)
    * - ``make pnr``
      - every unit of ``bnt_node`` laid out from its own file list, one
        config and the node's SDC, checked at both corners, and each routed
@@ -1084,7 +1090,10 @@ Transmit path unit
 
 ``tb_tx_path`` sends random frames through one transmit path and its MAC
 against a byte model of the edit, the correctionField patch and the FCS. It
-fails on any underrun of a ring port.
+fails on any underrun of a ring port, and when a run never makes a word
+wait for its entry or for its egress time on either path. On MII the entry
+delay and the gaps between frames are ten times longer, so that the ring
+path drains now and then and a copy meets an entry that is not ready.
 
 .. list-table::
    :header-rows: 1
@@ -1103,6 +1112,14 @@ fails on any underrun of a ring port.
    * - ``tx_path_short_disable``, ``tx_path_short_disable_mii``
      - the enable dropped for the one core cycle in which the MAC takes a
        word in mid-frame, at 1 Gb/s and on MII
+   * - ``tx_path_mii_disable``
+     - MII, two-step, with the enable toggled and also dropped for one core
+       cycle at random times, mostly while the patch holds a word back
+   * - ``tx_path_mii_s1004``, ``tx_path_mii_s1008``, ``tx_path_mii_s1010``
+     - further seeds of ``tx_path_mii``
+   * - ``tx_path_mii_disable_s1004``, ``tx_path_mii_disable_s1008``,
+       ``tx_path_mii_disable_s1015``
+     - further seeds of ``tx_path_mii_disable``
 
 Node
 ----
@@ -1344,10 +1361,14 @@ Node
      - tb_node
      - interrupt bits 3 to 5, 7 to 13 and 21 raised from the pins, each with
        its write-one-to-clear and ``o_irq`` checks. With ``reg_map`` every
-       bit is raised from the pins. ``irq_underrun`` raises UNDERRUN from
-       the pins at 100 Mb/s, with a frame cut through from A to an idle B
-       whose receive clock stops for just under the stall timeout, and
-       checks TX_UNDERRUN and the bad end of the copy on B
+       bit is raised from the pins. TS_MISMATCH comes from receive resets
+       of A swept over the SFD of a frame. Right after them ten two-step
+       Syncs without Follow_Ups go to A, then ten to B, and each port must
+       count exactly 8 SYNC_HELD, 8 FU_TIMEOUT, 2 HELD_FULL and no CTX_FULL.
+       ``irq_underrun`` raises UNDERRUN from the pins at 100 Mb/s, with a
+       frame cut through from A to an idle B whose receive clock stops for
+       just under the stall timeout, and checks TX_UNDERRUN and the bad end
+       of the copy on B
    * - ``pdelay_tx_reset``
      - tb_node
      - a Pdelay_Req into two-step B with B's transmit reset swept against
@@ -1968,6 +1989,13 @@ Pdelay_Resp that leaves is checked against the model as in the other PTP
 tests. A request that is never answered must be counted by that port's
 PDELAY_DROP, each port must have left at least one request unanswered,
 and the other PTP counters must match the model.
+
+The test runs at seed 119 and at seed 5. At seed 5 the last forwarded copy
+on B waits about 2.6 us for the end of its frame on A and then takes
+10.7 us on the wire. The drain used to end after 5 us of quiet,
+inside that frame, and the model counted the copy as a tail drop that the
+node, rightly, did not count. The capture shows every forwarded frame
+leaving its egress port whole and in order.
 
 .. list-table::
    :header-rows: 1

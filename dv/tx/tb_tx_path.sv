@@ -23,6 +23,7 @@ module tb_tx_path;
   bit     two_step;
   bit     toggle_enable;
   bit     short_disable;
+  bit     pulse_disable;
   bit     mii;
   int     tx_half_ps;
 
@@ -31,6 +32,7 @@ module tb_tx_path;
     two_step      = $test$plusargs("TWO_STEP");
     toggle_enable = $test$plusargs("TOGGLE");
     short_disable = $test$plusargs("SHORT_DISABLE");
+    pulse_disable = $test$plusargs("PULSE_DISABLE");
     mii           = $test$plusargs("MII");
     tx_half_ps    = mii ? 20000 : 4000;
   end
@@ -196,7 +198,10 @@ module tb_tx_path;
     frame.patch.hdr_offset = 6'(frame.stored_offset);
     frame.patch.base       = {$urandom, $urandom};
     frame.patch.origin     = '{sec: {16'($urandom), $urandom}, ns: $urandom_range(0, 999_999_999)};
+    // A ring word on MII takes ten times as long, so the delay is scaled with it. Else the
+    // entry is nearly always ready before word 2 reaches the patch.
     frame.ready_delay      = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 40);
+    if (path == RING && mii) frame.ready_delay *= 10;
     return frame;
   endfunction
 
@@ -221,6 +226,8 @@ module tb_tx_path;
   egress_report_t report         [NUM_PATHS];
   logic           report_owed    [NUM_PATHS];
   logic           ring_enable = 1'b1;
+  logic           pulse_low = 1'b0;
+  logic           port_enable;
   logic     [7:0] txd;
   logic           tx_en;
   logic           tx_er;
@@ -289,7 +296,7 @@ module tb_tx_path;
       .i_word      (mac_word[RING]),
       .i_word_valid(mac_valid[RING]),
       .o_word_ready(mac_ready[RING]),
-      .i_enable    (ring_enable),
+      .i_enable    (port_enable),
       .i_speed     (mii ? SPEED_100 : SPEED_1000),
       .o_start     (start[RING]),
       .o_skip      (skip[RING]),
@@ -377,7 +384,10 @@ module tb_tx_path;
         if (index == 0) ready_at[path][frame.desc.ctx] = cycle + frame.ready_delay;
         in_valid[path] <= 1'b0;
       end
-      if ($urandom_range(0, 7) == 0) repeat ($urandom_range(1, 300)) @(posedge clk);
+      // Some gaps let the ring path drain, so that a copy meets an entry that is not ready
+      if ($urandom_range(0, 7) == 0) begin
+        repeat ($urandom_range(1, 300) * ((path == RING && mii) ? 10 : 1)) @(posedge clk);
+      end
     end
   endtask
 
@@ -441,6 +451,26 @@ module tb_tx_path;
     end
   end
 
+  // With +PULSE_DISABLE the enable also drops for one core cycle at random times, whether
+  // or not the MAC takes a word in it. Most of these fall while the patch holds a word.
+  int pulse_disables = 0;
+
+  assign port_enable = ring_enable && !pulse_low;
+
+  initial begin
+    wait (rst_n);
+    if (pulse_disable) begin
+      forever begin
+        repeat ($urandom_range(500, 5000) * (mii ? 5 : 1)) @(posedge clk);
+        @(negedge clk);
+        pulse_low = 1'b1;
+        pulse_disables++;
+        @(negedge clk);
+        pulse_low = 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk) tready <= $urandom_range(0, 3) != 0;
 
   // ---------------------------------------------------------------------------
@@ -470,6 +500,8 @@ module tb_tx_path;
     bit           mask[$];
     int           p = frame.out_offset;
     bit           sync_two_step = two_step && frame.msg_type == PTP_SYNC;
+    bit           let_go;
+    bit           two_step_wrong;
     longint unsigned cf_in;
     longint unsigned cf_out;
 
@@ -483,7 +515,12 @@ module tb_tx_path;
         fail($sformatf("path %0d frame %0d: context copy sent without a report", path, frame.id));
         return;
       end
-      if (rep.ctx != frame.desc.ctx || rep.two_step != sync_two_step) begin
+      // A copy cut by a disable before its flagField word left was let go unpatched. It
+      // reports two_step only if it had read its entry before the disable, which the wire
+      // does not show.
+      let_go = cut && got.size() <= p + PTP_OFF_FLAGS;
+      two_step_wrong = let_go ? rep.two_step && !sync_two_step : rep.two_step != sync_two_step;
+      if (rep.ctx != frame.desc.ctx || two_step_wrong) begin
         fail($sformatf("path %0d frame %0d: report ctx %0d two_step %0d, want %0d %0d", path,
                        frame.id, rep.ctx, rep.two_step, frame.desc.ctx, sync_two_step));
       end
@@ -603,7 +640,7 @@ module tb_tx_path;
   longint       last_output_cycle = 0;
   longint       last_disable_cycle = -1_000_000;
 
-  always @(posedge clk) if (!ring_enable) last_disable_cycle <= cycle;
+  always @(posedge clk) if (!port_enable) last_disable_cycle <= cycle;
 
   always @(negedge tx_clk) begin
     if (tx_en) begin
@@ -690,7 +727,7 @@ module tb_tx_path;
                  g_path[RING].u_path.u_patch.captured_r, g_path[RING].u_path.u_patch.index_r,
                  g_path[RING].u_path.u_patch.i_word_valid, g_path[RING].u_path.u_patch.i_word.sof);
         $display("ring mac: open %0d active %0d enable %0d frame_open %0d cut %0d gmii state %s level %0d",
-                 open[RING], active[RING], ring_enable, u_mac.frame_open_r, u_mac.cut_r,
+                 open[RING], active[RING], port_enable, u_mac.frame_open_r, u_mac.cut_r,
                  u_mac.u_gmii.state_r.name(), u_mac.u_gmii.i_level);
         $fatal(1, "watchdog: no frame out for %0d cycles", IDLE_LIMIT);
       end
@@ -722,9 +759,10 @@ module tb_tx_path;
       dropped[RING]++;
     end
     if (sent[LINK].size() != 0) fail("interlink frames missing at the end");
-    if (!toggle_enable && !short_disable && dropped[RING] != 0)
+    if (!toggle_enable && !short_disable && !pulse_disable && dropped[RING] != 0)
       fail("ring frames dropped with the port enabled");
     if (short_disable && short_disables == 0) fail("no short disable in mid-frame");
+    if (pulse_disable && pulse_disables == 0) fail("no one-cycle disable");
     if (underruns != 0) fail($sformatf("ring: %0d transmit underruns", underruns));
     foreach (reports[path]) begin
       foreach (reports[path][index]) begin
@@ -738,6 +776,7 @@ module tb_tx_path;
              checked[RING], dropped[RING], reported[RING], ring_err_min, ring_err_max);
     $display("interlink: %0d checked, %0d reports", checked[LINK], reported[LINK]);
     if (short_disable) $display("ring: %0d short disables in mid-frame", short_disables);
+    if (pulse_disable) $display("ring: %0d one-cycle disables at random", pulse_disables);
     foreach (wait_ready[path]) begin
       $display("path %0d: %0d cycles waiting for the entry, %0d for the egress time or values",
                path, wait_ready[path], wait_event[path]);

@@ -71,6 +71,8 @@ module bnt_rx_parser
   localparam logic [WEIGHT_W-1:0] WEIGHT_10 = 8'd179;
   localparam int SLEW_SUM_W = SLEW_INC_W + WINDOW_W + 1;
   localparam int TOD_COMP_W = NS_W + SUBNS_W;
+  localparam logic [TOD_COMP_W-1:0] SECOND_CF = {NS_PER_SEC[NS_W-1:0], {SUBNS_W{1'b0}}};
+  localparam int WRAP_LOW_W = 34;  // low 32 bits and a signed carry into the high part
   localparam int CHANGE_DEPTH = 8;  // slew changes held for the window
   localparam int CHANGE_PTR_W = $clog2(CHANGE_DEPTH) + 1;
   localparam int STAMP_W = WINDOW_W + 1;
@@ -313,36 +315,57 @@ module bnt_rx_parser
   end
 
   // ---------------------------------------------------------------------------
-  // COMPENSATION AND SLEW WINDOW
+  // SPEED DECODE
   // ---------------------------------------------------------------------------
-  logic        [          31:0] comp_fixed;
-  logic        [          31:0] comp_r;
-  logic        [TOD_COMP_W-1:0] comp_wrap_r;
-  logic        [          31:0] tod_comp_r;
-  logic        [TOD_COMP_W-1:0] tod_wrap_r;
-  logic signed [  SLEW_SUM_W:0] slew_total;  // slew of the window and its fraction
+  // A ring port changes speed only while it is disabled, so the decode is registered.
+  // The compensation follows a new speed four cycles later, far ahead of the first
+  // SFD after the port is enabled again. A frame whose SFD came in before the change
+  // keeps the compensation of its SFD cycle, and the MAC truncates it if it is still
+  // arriving when the disable reaches the receive clock.
+  logic [31:0] comp_fixed_nxt;
+  logic [31:0] comp_fixed_r;
 
   always_comb begin
     if (PORT == PORT_C) begin
-      comp_fixed = CAPTURE_CF;
+      comp_fixed_nxt = CAPTURE_CF;
     end else begin
       unique case (i_speed)
-        SPEED_100: comp_fixed = MAC_CF_100 + SYNC_CF + CAPTURE_CF;
-        SPEED_10:  comp_fixed = MAC_CF_10 + SYNC_CF + CAPTURE_CF;
-        default:   comp_fixed = MAC_CF_1000 + SYNC_CF + CAPTURE_CF;
+        SPEED_100: comp_fixed_nxt = MAC_CF_100 + SYNC_CF + CAPTURE_CF;
+        SPEED_10:  comp_fixed_nxt = MAC_CF_10 + SYNC_CF + CAPTURE_CF;
+        default:   comp_fixed_nxt = MAC_CF_1000 + SYNC_CF + CAPTURE_CF;
       endcase
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      comp_fixed_r <= '0;
+    end else begin
+      comp_fixed_r <= comp_fixed_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // COMPENSATION AND SLEW WINDOW
+  // ---------------------------------------------------------------------------
+  logic        [          31:0] comp_r;
+  logic signed [WRAP_LOW_W-1:0] wrap_base_r;  // low part of one second less comp_r
+  logic signed [WRAP_LOW_W-1:0] wrap_low;
+  logic signed [           1:0] wrap_carry;
+  logic        [          31:0] tod_comp_r;
+  logic        [TOD_COMP_W-1:0] tod_wrap_r;
+  logic signed [  SLEW_SUM_W:0] slew_part;  // window less its newest cycle, with the fraction
+  logic signed [SLEW_INC_W-1:0] slew_newest;  // newest cycle of the window
 
   // One second less the compensation, for a result that wraps below zero ns. Both
   // values follow quasi-static settings, so the extra register stage is harmless.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       comp_r      <= '0;
-      comp_wrap_r <= '0;
+      wrap_base_r <= WRAP_LOW_W'(SECOND_CF[31:0]);
     end else begin
-      comp_r      <= comp_fixed + ((PORT == PORT_C) ? 32'd0 : i_rx_latency);
-      comp_wrap_r <= {NS_PER_SEC[NS_W-1:0], {SUBNS_W{1'b0}}} - {14'd0, comp_r};
+      comp_r      <= comp_fixed_r + ((PORT == PORT_C) ? 32'd0 : i_rx_latency);
+      wrap_base_r <= WRAP_LOW_W'(SECOND_CF[31:0]) - WRAP_LOW_W'(comp_r);
     end
   end
 
@@ -355,7 +378,8 @@ module bnt_rx_parser
     logic signed [SLEW_INC_W-1:0] slew_unused;
     /* verilator lint_on UNUSEDSIGNAL */
     assign slew_unused = i_slew_ahead;
-    assign slew_total  = '0;
+    assign slew_part   = '0;
+    assign slew_newest = '0;
   end else begin : g_slew
     typedef struct packed {
       logic [STAMP_W-1:0]           due;   // cycle in which it leaves the window
@@ -368,6 +392,7 @@ module bnt_rx_parser
     logic        [CHANGE_PTR_W-1:0] change_level;
     logic        [     STAMP_W-1:0] head_due;
     change_t                        change_next;  // head after this cycle's pop
+    logic signed [  SLEW_INC_W-1:0] change_next_slew;
     logic        [CHANGE_PTR_W-1:0] next_rd;
     logic        [CHANGE_PTR_W-1:0] stored_level;  // entries left after this cycle's pop
     logic                           change_push;
@@ -375,45 +400,51 @@ module bnt_rx_parser
     logic                           pop_r;
     logic        [     STAMP_W-1:0] head_age;  // cycles since the head change
     logic        [     STAMP_W-1:0] cycle_r;
-    logic        [    WINDOW_W-1:0] window;
-    logic        [    WEIGHT_W-1:0] weight;
-    logic signed [  SLEW_SUM_W-1:0] weight_wide;
-    speed_e                         window_speed_r;
+    logic        [    WINDOW_W-1:0] window_nxt;
+    speed_e                         speed_r;
+    logic        [    WINDOW_W-1:0] window_r;
     logic                           change_seen;
     logic                           overflow;
     logic                           restart;
     logic signed [  SLEW_INC_W-1:0] slew_last_r;  // i_slew_ahead of the last cycle
     logic signed [  SLEW_INC_W-1:0] slew_out_r;  // i_slew_ahead of a window ago
-    logic signed [  SLEW_SUM_W-1:0] window_sum_r;
-    logic signed [  SLEW_SUM_W-1:0] edge_next_r;  // fraction of the next older cycle, one cycle on
-    logic signed [    SLEW_SUM_W:0] total_next;
-    logic signed [    SLEW_SUM_W:0] slew_total_r;
+    logic signed [  SLEW_SUM_W-1:0] held_sum_r;  // window less its newest cycle
+    logic signed [  SLEW_SUM_W-1:0] weighted_1000;
+    logic signed [  SLEW_SUM_W-1:0] weighted_100;
+    logic signed [  SLEW_SUM_W-1:0] weighted_10;
+    logic signed [  SLEW_SUM_W-1:0] weighted_next;
+    logic signed [  SLEW_SUM_W-1:0] edge_r;  // slew_out_r times the fraction
+    logic signed [    SLEW_SUM_W:0] part_nxt;
+    logic signed [    SLEW_SUM_W:0] part_r;
 
+    // Window decode
     always_comb begin
       unique case (i_speed)
-        SPEED_100: begin
-          window = WINDOW_100;
-          weight = WEIGHT_100;
-        end
-        SPEED_10: begin
-          window = WINDOW_10;
-          weight = WEIGHT_10;
-        end
-        default: begin
-          window = WINDOW_1000;
-          weight = WEIGHT_1000;
-        end
+        SPEED_100: window_nxt = WINDOW_100;
+        SPEED_10:  window_nxt = WINDOW_10;
+        default:   window_nxt = WINDOW_1000;
       endcase
     end
 
-    assign weight_wide = SLEW_SUM_W'(weight);
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        speed_r  <= SPEED_1000;
+        window_r <= WINDOW_1000;
+      end else begin
+        speed_r  <= i_speed;
+        window_r <= window_nxt;
+      end
+    end
+
+    // The restart cycle of a new speed still sees the old window and speed, but it
+    // pushes nothing and clears every sum, so neither is used.
     assign change_seen = i_slew_ahead != slew_last_r;
     assign overflow = change_seen && change_level == CHANGE_PTR_W'(CHANGE_DEPTH) && !pop_r;
-    assign restart = i_speed != window_speed_r || overflow;
+    assign restart = i_speed != speed_r || overflow;
     assign change_level = change_wr_r - change_rd_r;
     assign head_due = change_mem_r[change_rd_r[CHANGE_PTR_W-2:0]].due;
     assign change_push = change_seen && !restart;
-    assign head_age = cycle_r - (head_due - STAMP_W'(window));
+    assign head_age = cycle_r - (head_due - STAMP_W'(window_r));
 
     // The pop and the leaving slew are registered a cycle ahead from the head that
     // follows this cycle's pop. A change pushed in this cycle cannot be due in the next,
@@ -422,66 +453,95 @@ module bnt_rx_parser
     assign next_rd = change_rd_r + CHANGE_PTR_W'(pop_r);
     assign stored_level = change_level - CHANGE_PTR_W'(pop_r);
     assign change_next = change_mem_r[next_rd[CHANGE_PTR_W-2:0]];
+    assign change_next_slew = change_next.slew;
     assign pop_next = stored_level != '0 && change_next.due == cycle_r + 1'b1;
 
-    // The total is registered from the next window sum, so the time of day still takes
-    // the slew of the SFD cycle.
-    assign total_next = (SLEW_SUM_W + 1)'(window_sum_r) + (SLEW_SUM_W + 1)'(i_slew_ahead)
-        - (SLEW_SUM_W + 1)'(slew_out_r) + (SLEW_SUM_W + 1)'(edge_next_r);
+    // The leaving slew is weighted as it is read, a cycle before it leaves, so that the
+    // multiply ends in a register of its own. Each weight is a constant, and the speed
+    // only picks one of the three products.
+    assign weighted_1000 = (SLEW_SUM_W'(change_next_slew) * signed'(SLEW_SUM_W'(WEIGHT_1000)))
+        >>> WEIGHT_W;
+    assign weighted_100 = (SLEW_SUM_W'(change_next_slew) * signed'(SLEW_SUM_W'(WEIGHT_100)))
+        >>> WEIGHT_W;
+    assign weighted_10 = (SLEW_SUM_W'(change_next_slew) * signed'(SLEW_SUM_W'(WEIGHT_10)))
+        >>> WEIGHT_W;
+
+    always_comb begin
+      unique case (speed_r)
+        SPEED_100: weighted_next = weighted_100;
+        SPEED_10:  weighted_next = weighted_10;
+        default:   weighted_next = weighted_1000;
+      endcase
+    end
+    assign part_nxt = (SLEW_SUM_W + 1)'(held_sum_r) + (SLEW_SUM_W + 1)'(slew_last_r)
+        - (SLEW_SUM_W + 1)'(slew_out_r) + (SLEW_SUM_W + 1)'(edge_r);
 
     always_ff @(posedge i_clk) begin
       if (change_push) begin
         change_mem_r[change_wr_r[CHANGE_PTR_W-2:0]] <= '{
-            due: cycle_r + STAMP_W'(window),
+            due: cycle_r + STAMP_W'(window_r),
             slew: i_slew_ahead
         };
       end
     end
 
+    // The window of cycle t holds i_slew_ahead of cycles t-W to t-1, which is the slew
+    // of the last W increments of i_now two cycles on. The partial cycle at the SFD is
+    // the increment just before them, so the fraction weights the slew that left the
+    // window in the last cycle. The newest cycle is added in the compensation stage, so
+    // that no sum starts from the port.
+    //
     // A new speed starts an empty window. So does a change that finds the store full,
     // because the replay would lose step with the slew for good without it.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || restart) begin
-        change_wr_r  <= '0;
-        change_rd_r  <= '0;
-        pop_r        <= 1'b0;
-        slew_last_r  <= '0;
-        slew_out_r   <= '0;
-        window_sum_r <= '0;
-        edge_next_r  <= '0;
-        slew_total_r <= '0;
+        change_wr_r <= '0;
+        change_rd_r <= '0;
+        pop_r       <= 1'b0;
+        slew_last_r <= '0;
+        slew_out_r  <= '0;
+        held_sum_r  <= '0;
+        edge_r      <= '0;
+        part_r      <= '0;
       end else begin
-        change_wr_r  <= change_wr_r + CHANGE_PTR_W'(change_push);
-        change_rd_r  <= next_rd;
-        pop_r        <= pop_next;
-        slew_last_r  <= i_slew_ahead;
-        slew_out_r   <= pop_next ? change_next.slew : slew_out_r;
-        window_sum_r <= window_sum_r + SLEW_SUM_W'(i_slew_ahead) - SLEW_SUM_W'(slew_out_r);
-        edge_next_r  <= (SLEW_SUM_W'(slew_out_r) * weight_wide) >>> WEIGHT_W;
-        slew_total_r <= total_next;
+        change_wr_r <= change_wr_r + CHANGE_PTR_W'(change_push);
+        change_rd_r <= next_rd;
+        pop_r       <= pop_next;
+        slew_last_r <= i_slew_ahead;
+        slew_out_r  <= pop_next ? change_next_slew : slew_out_r;
+        held_sum_r  <= held_sum_r + SLEW_SUM_W'(slew_last_r) - SLEW_SUM_W'(slew_out_r);
+        edge_r      <= pop_next ? weighted_next : edge_r;
+        part_r      <= part_nxt;
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        cycle_r        <= '0;
-        window_speed_r <= SPEED_1000;
+        cycle_r <= '0;
       end else begin
-        cycle_r        <= cycle_r + 1'b1;
-        window_speed_r <= i_speed;
+        cycle_r <= cycle_r + 1'b1;
       end
     end
 
-    assign slew_total = slew_total_r;
+    assign slew_part   = part_r;
+    assign slew_newest = slew_last_r;
   end
+
+  // The wrap value is summed over its low 32 bits only. Their signed carry, -2 to +1,
+  // then moves the constant high part of one second, so no carry runs over all of it.
+  assign wrap_low   = wrap_base_r - WRAP_LOW_W'(slew_part) - WRAP_LOW_W'(slew_newest);
+  assign wrap_carry = wrap_low[WRAP_LOW_W-1:32];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tod_comp_r <= '0;
       tod_wrap_r <= '0;
     end else begin
-      tod_comp_r <= comp_r + 32'(slew_total);
-      tod_wrap_r <= comp_wrap_r - TOD_COMP_W'(slew_total);
+      tod_comp_r <= comp_r + 32'(slew_part) + 32'(slew_newest);
+      tod_wrap_r <= {
+        SECOND_CF[TOD_COMP_W-1:32] + {{(TOD_COMP_W - 34) {wrap_carry[1]}}, wrap_carry},
+        wrap_low[31:0]
+      };
     end
   end
 
@@ -494,13 +554,26 @@ module bnt_rx_parser
   logic      [TS_PTR_W-1:0] ts_level;
   logic      [  FNUM_W-1:0] sfd_count_r;
   logic                     ts_push;
+  logic                     ts_evict;  // a full queue gives up its oldest entry
   logic      [TS_PTR_W-1:0] ts_pop_count;
   logic                     pair_found;
   logic                     pair_head;
   logic      [TS_PTR_W-1:0] pair_index;
 
   assign ts_level = ts_wr_r - ts_rd_r;
-  assign ts_push  = i_sfd && ts_level < TS_PTR_W'(TS_DEPTH);
+
+  // On a ring port a frame's first word comes before the next SFD, so a new SFD that finds
+  // the queue full can only meet entries of frames that a receive reset cut before their
+  // first word, and it replaces the oldest. Dropping the new SFD would let the 4-bit count
+  // run more than 8 past those entries, which then read as newer than every later frame.
+  // The interlink can hold several frames between first beat and first word.
+  if (PORT == PORT_C) begin : g_keep_oldest
+    assign ts_push  = i_sfd && ts_level < TS_PTR_W'(TS_DEPTH);
+    assign ts_evict = 1'b0;
+  end else begin : g_evict_oldest
+    assign ts_push = i_sfd;
+    assign ts_evict = i_sfd && ts_level == TS_PTR_W'(TS_DEPTH) && !(sof_fire && ts_pop_count != '0);
+  end
 
   // Drop entries older than the frame, take the matching one, keep newer ones
   always_comb begin
@@ -548,7 +621,7 @@ module bnt_rx_parser
     end else begin
       sfd_count_r <= sfd_count_r + FNUM_W'(i_sfd);
       ts_wr_r     <= ts_wr_r + TS_PTR_W'(ts_push);
-      ts_rd_r     <= ts_rd_r + (sof_fire ? ts_pop_count : '0);
+      ts_rd_r     <= ts_rd_r + (sof_fire ? ts_pop_count : '0) + TS_PTR_W'(ts_evict);
     end
   end
 
@@ -942,6 +1015,11 @@ module bnt_rx_parser
     sof_fire |-> !end1_valid_r && (!end2_valid_r || eof_emit));
   a_ts_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ts_level <= TS_PTR_W'(TS_DEPTH));
+  // An SFD entry left behind at a ring frame's first word would stand for a later frame
+  if (PORT != PORT_C) begin : g_ring_pairing
+    a_pair_takes_all :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sof_fire |-> ts_pop_count == ts_level);
+  end
   a_ts_ready_for_hdr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (decide || decide_runt) |-> !raw_valid_r && !mid_valid_r);
@@ -972,11 +1050,28 @@ module bnt_rx_parser
     !o_ev.rx_wrong_lan && !o_ev.rx_own_drop && !o_ev.rx_adm_drop && !o_ev.tx_frames
     && !o_ev.tx_underrun && !o_ev.tx_tail_drop && !o_ev.tx_bad);
 
+  // Wrap value against one subtraction over all its bits
+  logic [TOD_COMP_W-1:0] comp_wrap_check_r;
+  logic [TOD_COMP_W-1:0] tod_wrap_check_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      comp_wrap_check_r <= SECOND_CF;
+      tod_wrap_check_r  <= '0;
+    end else begin
+      comp_wrap_check_r <= SECOND_CF - TOD_COMP_W'(comp_r);
+      tod_wrap_check_r  <= comp_wrap_check_r - TOD_COMP_W'(slew_part) - TOD_COMP_W'(slew_newest);
+    end
+  end
+
+  a_wrap_value :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tod_wrap_r == tod_wrap_check_r);
+
   if (PORT != PORT_C) begin : g_slew_checks
     a_change_in_window :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_slew.change_level != '0 && i_speed == g_slew.window_speed_r
-      |-> g_slew.head_age <= STAMP_W'(g_slew.window));
+      g_slew.change_level != '0 && i_speed == g_slew.speed_r
+      |-> g_slew.head_age <= STAMP_W'(g_slew.window_r));
 
     // Reference sum of the window over a plain history of every cycle
     localparam int HISTORY = 512;
@@ -986,9 +1081,21 @@ module bnt_rx_parser
     logic signed [SLEW_SUM_W-1:0] history_sum_r;
     logic [WINDOW_W:0] settled_r;  // cycles summed since reset or a new speed
     logic signed [SLEW_INC_W-1:0] history_out;
+    logic signed [SLEW_INC_W-1:0] history_partial;  // the cycle just before the window
+    logic signed [SLEW_SUM_W-1:0] weight_wide;
 
-    assign history_out = (settled_r >= (WINDOW_W + 1)'(g_slew.window))
-        ? history_r[history_at_r - HISTORY_W'(g_slew.window)] : '0;
+    always_comb begin
+      unique case (g_slew.speed_r)
+        SPEED_100: weight_wide = SLEW_SUM_W'(WEIGHT_100);
+        SPEED_10:  weight_wide = SLEW_SUM_W'(WEIGHT_10);
+        default:   weight_wide = SLEW_SUM_W'(WEIGHT_1000);
+      endcase
+    end
+
+    assign history_out = (settled_r >= (WINDOW_W + 1)'(g_slew.window_r))
+        ? history_r[history_at_r - HISTORY_W'(g_slew.window_r)] : '0;
+    assign history_partial = (settled_r > (WINDOW_W + 1)'(g_slew.window_r))
+        ? history_r[history_at_r - HISTORY_W'(g_slew.window_r) - 1'b1] : '0;
 
     always_ff @(posedge i_clk) begin
       history_r[history_at_r] <= i_slew_ahead;
@@ -1004,30 +1111,24 @@ module bnt_rx_parser
     end
 
     a_window_sum :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) g_slew.window_sum_r == history_sum_r);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_slew.held_sum_r + SLEW_SUM_W'(g_slew.slew_last_r) == history_sum_r);
 
     a_pop_ahead :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       g_slew.pop_r == (g_slew.change_level != '0 && g_slew.cycle_r == g_slew.head_due));
 
-    // Total against the registered sum and the fraction of the cycle before the leaving one
-    logic signed [SLEW_INC_W-1:0] out_check_r;
-    logic signed [SLEW_SUM_W-1:0] edge_check_r;
+    a_edge_weighted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_slew.edge_r == (SLEW_SUM_W'(g_slew.slew_out_r) * weight_wide) >>> WEIGHT_W);
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || g_slew.restart) begin
-        out_check_r  <= '0;
-        edge_check_r <= '0;
-      end else begin
-        out_check_r  <= g_slew.slew_out_r;
-        edge_check_r <= (SLEW_SUM_W'(out_check_r) * g_slew.weight_wide) >>> WEIGHT_W;
-      end
-    end
-
+    // The total that meets i_now in the next cycle: the window and, weighted, the
+    // increment of i_now just before it, in which the SFD instant lies on average
     a_slew_total :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_slew.slew_total_r
-      == (SLEW_SUM_W + 1)'(g_slew.window_sum_r) + (SLEW_SUM_W + 1)'(edge_check_r));
+      slew_part + (SLEW_SUM_W + 1)'(slew_newest)
+      == (SLEW_SUM_W + 1)'(history_sum_r)
+         + (SLEW_SUM_W + 1)'((SLEW_SUM_W'(history_partial) * weight_wide) >>> WEIGHT_W));
   end
 `endif
 
