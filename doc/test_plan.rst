@@ -918,25 +918,25 @@ was not run.
        the ring, QuadBox and LAN tops, all eleven residence runs, and the
        1,000-frame ingress timestamp runs at 100 and 10 Mb/s
        (``ingress_ts_100_long``, ``ingress_ts_10_long``)
-     - the 130 lines before this split, on the RTL of this release: 125
-       passed, and ``ring``, ``ring_node_table``, ``ring_san_proxy_full``,
-       ``quad_skew`` and ``quad_backpressure`` passed in the simulator but
-       failed their capture check because tshark was missing on that
-       machine. The lines added with the split ran one at a time and
-       passed: ``ring_short``, ``quad_skew_short``,
-       ``lan_clock_jitter_short``, ``ingress_ts_100_long`` (means -0.469
-       and -0.505 ns on A and B over 1,000 frames each) and
-       ``ingress_ts_10_long`` (-0.491 and -0.497 ns, 1,807 s of wall
-       time). The four known seed lines fail alone as they did in
-       ``make seeds``
+     - the 130 lines of commit 0eaa838, before this split and before the
+       receive parser, time base and transmit MAC changes of this release:
+       125 passed, and ``ring``, ``ring_node_table``,
+       ``ring_san_proxy_full``, ``quad_skew`` and ``quad_backpressure``
+       passed in the simulator but failed their capture check because
+       tshark was missing on that machine. On the same RTL, the lines added
+       with the split ran one at a time and passed: ``ring_short``,
+       ``quad_skew_short``, ``lan_clock_jitter_short``,
+       ``ingress_ts_100_long`` (means -0.469 and -0.505 ns on A and B over
+       1,000 frames each) and ``ingress_ts_10_long`` (-0.491 and -0.497
+       ns, 1,807 s of wall time)
    * - ``make seeds``
-     - seeds 1001 to 1020 of the seven transmit path lines, ``tc_unit``,
+     - seeds 1001 to 1020 of the eight transmit path lines, ``tc_unit``,
        ``tc_unit_rand``, and the node tests ``basic_danh_rand``,
        ``reg_map_rand``, ``backpressure``, ``danp``, ``mode_change`` and
        ``resets``
-     - the transmit path and transparent clock lines only (180 runs): 176
-       passed, and ``tx_path_mii`` failed at seeds 1004, 1008, 1010 and
-       1017, now known lines of the test list; the node lines were not run
+     - the transmit path and transparent clock lines only, on this
+       release: 194 runs passed, and the six seeds that have their own
+       lines passed alone; the node lines were not run
    * - ``make mutants``
      - every row of the mutant table
      - see `Mutants`_
