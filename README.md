@@ -133,16 +133,19 @@ A test line may carry `+WALL_LIMIT_S=N` to raise its wall-clock limit from
 A seed that fails in `make seeds` gets its own line in the test list, named
 `NAME_sSEED` and marked `known`, which the sweep then leaves to that line.
 
-In a clean clone of commit b773b85 with an empty HOME, `.ci/run` (`make ci`,
-93 tests, 14 formal tasks and no mutant row picked) took 1,375 s (23 minutes)
-on 8 cores shared with other jobs, at a load average of 33 to 75, and used
-3,540 CPU-seconds. Limited to two cores (`taskset -c 0,1`), a clean clone
-of commit 7b9775f, with the same scripts and tests, took 1,136 s (19
-minutes) and 2,210 CPU-seconds while the machine's load average was 7 to
-24. The 8-core run was the slower one because of the other jobs. When the
-mutant table changes, CI runs all 104 rows as well, which these figures do
-not include. `make regress` has not yet run in one call, and the last runs
-of its parts are given in the test plan (Release runs).
+Each figure below is one `.ci/run` in a clean clone with an empty HOME, on
+the machine shared with other jobs.
+
+| commit | cores | runs | wall time | CPU time | load average |
+| --- | --- | --- | --- | --- | --- |
+| b773b85, before this release's RTL changes | 8 | 93 tests, 14 formal tasks, no mutant row | 1,375 s | 3,540 s | 33 to 75 |
+| 7b9775f, the same scripts and tests | 2 (`taskset -c 0,1`) | the same | 1,136 s | 2,210 s | 7 to 24 |
+| d576696, with this release's RTL changes | 8 | 100 tests, 14 formal tasks, 7 mutant rows of 4 changed RTL files | 580 s | 2,935 s | 28 to 41 |
+
+The first 8-core run was slower than the 2-core one because of the other
+jobs. When the mutant table changes, CI runs all 104 rows as well.
+`make regress` has not yet run in one call, and the last runs of its parts
+are given in the test plan (Release runs).
 
 The commands of the simulator and the synthesis and layout tools are in
 `tools/` (see `tools/README.rst`).
