@@ -928,7 +928,9 @@ was not run.
        ``quad_skew_short``, ``lan_clock_jitter_short``,
        ``ingress_ts_100_long`` (means -0.469 and -0.505 ns on A and B over
        1,000 frames each) and ``ingress_ts_10_long`` (-0.491 and -0.497
-       ns, 1,807 s of wall time)
+       ns, 1,807 s of wall time). Both 1,000-frame runs passed again with
+       the same figures on this release's RTL, and the short runs pass in
+       ``make ci``
    * - ``make seeds``
      - seeds 1001 to 1020 of the eight transmit path lines, ``tc_unit``,
        ``tc_unit_rand``, and the node tests ``basic_danh_rand``,
