@@ -141,6 +141,7 @@ the machine shared with other jobs.
 | b773b85, before this release's RTL changes | 8 | 93 tests, 14 formal tasks, no mutant row | 1,375 s | 3,540 s | 33 to 75 |
 | 7b9775f, the same scripts and tests | 2 (`taskset -c 0,1`) | the same | 1,136 s | 2,210 s | 7 to 24 |
 | d576696, with this release's RTL changes | 8 | 100 tests, 14 formal tasks, 7 mutant rows of 4 changed RTL files | 580 s | 2,935 s | 28 to 41 |
+| d576696, the same | 2 (`taskset -c 0,1`) | the same | 1,437 s | 2,853 s | 3 to 13 |
 
 The first 8-core run was slower than the 2-core one because of the other
 jobs. When the mutant table changes, CI runs all 104 rows as well.
