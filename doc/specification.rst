@@ -1829,8 +1829,9 @@ Update
   7. F = N - floor(I / 2^16), clamped in the same way.
   8. A = F once the residence counter has advanced 2^(k + 1) ns since A
      was set, unless a later update or holdover comes first. The servo
-     sends it 2 cycles after the first cycle in which the difference of
-     whole nanoseconds reaches 2^(k + 1). With k = 35 (no interval known)
+     sends it 3 cycles after the first cycle in which the difference of
+     whole nanoseconds reaches 2^(k + 1), because the difference is
+     registered before its test. With k = 35 (no interval known)
      the term lasts until the next update or holdover.
 
   The window logic sees a sample 6 cycles after it reaches the servo. The

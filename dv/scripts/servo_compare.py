@@ -10,7 +10,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 import servo_model as sm  # noqa: E402
 
 LIMIT_NS = 2.0
-PROPORTIONAL_END_CYCLES = 2  # from the residence count to the addend in force
+PROPORTIONAL_END_CYCLES = 3  # from the residence count to the addend in force
 SUB_PER_NS = 2**32
 SUB_PER_SEC = 10**9 * SUB_PER_NS
 

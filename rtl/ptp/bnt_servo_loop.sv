@@ -124,6 +124,8 @@ module bnt_servo_loop
   logic [     SPAN_W-1:0]   p_start_ns_r;
   logic [     SPAN_W-1:0]   p_mask_r;  // elapsed ns bits that end the term
   logic                     p_over_r;
+  logic [     SPAN_W-1:0]   p_elapsed_r;  // ns since the term started, a cycle old
+  logic                     p_fresh_r;  // the term started last cycle
   logic [    INTEG_W-1:0]   integ_r;
   logic [              1:0] div_k_r;  // quotient bit of OP_DIV
   logic [              4:0] quot_r;  // whole seconds of the step's ns part
@@ -455,6 +457,18 @@ module bnt_servo_loop
     end
   end
 
+  // The elapsed time is registered before its mask test to keep the subtraction alone in
+  // its cycle, so the term ends one core cycle later than the mask alone would give.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_elapsed_r <= '0;
+      p_fresh_r   <= 1'b0;
+    end else begin
+      p_elapsed_r <= i_now_ns - p_start_ns_r;
+      p_fresh_r   <= res_now && (op_r == OP_ADD_PI);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_r <= 1'b0;
@@ -478,7 +492,7 @@ module bnt_servo_loop
       p_over_r   <= 1'b0;
     end else begin
       update_r <= res_now && (op_r == OP_ADD_PI);
-      p_over_r <= ((i_now_ns - p_start_ns_r) & p_mask_r) != '0;
+      p_over_r <= !p_fresh_r && ((p_elapsed_r & p_mask_r) != '0);
       if (p_on_r && p_over_r) begin
         addend_r <= freq_r;
         p_on_r   <= 1'b0;
