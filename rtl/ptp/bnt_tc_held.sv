@@ -482,8 +482,10 @@ module bnt_tc_held
     end else begin
       state_r <= state_nxt;
       clear_r <= clear_nxt;
+      // A free slot holds its timer at zero, which keeps the slot grant chain out of
+      // the timer's path. Only a free slot can be reserved.
       for (int s = 0; s < NUM_HELD; s++) begin
-        if (reserved[s]) begin
+        if (state_r[s] == SLOT_FREE) begin
           timer_r[s] <= '0;
         end else if (tick_r && matchable[s] && (timer_r[s] != TIMER_MAX)) begin
           timer_r[s] <= timer_r[s] + 1'b1;
