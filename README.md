@@ -107,7 +107,7 @@ make regress
 `make ci` runs the lint and the synthesis lint, and then, in one parallel
 make with the longest runs first, the tests named in `dv/tests/ci.list`, every
 formal task and the mutant rows whose RTL file changed since the last full
-mutant run. The last full mutant run was on commit 169896e. `dv/mutants/pick.py`
+mutant run. The last full mutant run was on commit 3b52271. `dv/mutants/pick.py`
 reads that sentence, and picks every row when the sentence or its commit is
 missing or when the mutant table changed since that commit. The CI tests are
 every unit testbench line, short runs of the ring, QuadBox and LAN tops, one
@@ -138,19 +138,18 @@ A seed that fails in `make seeds` gets its own line in the test list, named
 `NAME_sSEED` and marked `known`, which the sweep then leaves to that line.
 
 Each figure below is one `.ci/run` in a clean clone with an empty HOME, on
-the machine shared with other jobs.
+a machine shared with other jobs.
 
-| commit | cores | runs | wall time | CPU time | load average |
-| --- | --- | --- | --- | --- | --- |
-| b773b85, before this release's RTL changes | 8 | 93 tests, 14 formal tasks, no mutant row | 1,375 s | 3,540 s | 33 to 75 |
-| 7b9775f, the same scripts and tests | 2 (`taskset -c 0,1`) | the same | 1,136 s | 2,210 s | 7 to 24 |
-| d576696, with this release's RTL changes | 8 | 100 tests, 14 formal tasks, 7 mutant rows of 4 changed RTL files | 580 s | 2,935 s | 28 to 41 |
-| d576696, the same | 2 (`taskset -c 0,1`) | the same | 1,437 s | 2,853 s | 3 to 13 |
+| commit | cores | runs | wall time |
+| --- | --- | --- | --- |
+| d576696 | 2 (`taskset -c 0,1`) | 100 tests, 14 formal tasks, 7 mutant rows of 4 changed RTL files | 1,437 s |
+| 3b52271 | 8 | 109 tests, 14 formal tasks, all 105 mutant rows, because the mutant table had changed | 1,374 s |
 
-The first 8-core run was slower than the 2-core one because of the other
-jobs. When the mutant table changes, CI runs all 104 rows as well.
-`make regress` has not yet run in one call, and the last runs of its parts
-are given in the test plan (Release runs).
+When the mutant table changes, CI runs every row, and that case was not
+timed on 2 cores. The run on 3b52271 is the last full mutant run (85
+killed, 18 counted equivalent, 2 waived). `make regress` has not yet run
+in one call, and the last runs of its parts are given in the test plan
+(Release runs).
 
 The commands of the simulator and the synthesis and layout tools are in
 `tools/` (see `tools/README.rst`).
@@ -169,12 +168,12 @@ The commands of the simulator and the synthesis and layout tools are in
 | Slave time error against the grandmaster model after lock, six nodes of the ring top, grandmasters behind two interlinks, peer delay on | within 30 ns (specification, Targets) plus 2 ns of uncorrected path error | max 1.04 ns time of day, 2.56 ns 1PPS and sampling pulse | `make test` (ring_clock_lock) |
 | One grandmaster per LAN in the PRP pair, the better one stopped | failover within the Announce receipt timeout (7.81 ms), within the bound while locked | new lock 7.63 ms after the stop, max 2.40 ns on LAN B's grandmaster | `make test` (lan_clock_failover) |
 | Time error with both paths against one path, same seeded error of plus or minus 20 ns per path | both paths smaller | standard deviation 2.459 ns with both paths, 3.480 ns with one (ratio 0.707, pooled over two nodes) | `make test` (lan_clock_jitter) |
-| Core clock at the slow corner, before layout | 384 MHz, no negative slack | met, worst +8 ps on `core_clk` (interlink transmit path's patch report into the context table); +2,403 ps receive, +5,327 ps transmit clocks | `make synth` |
+| Core clock at the slow corner, before layout | 384 MHz, no negative slack | met, worst +35 ps on `core_clk` (time base, nanoseconds of the time of day); +2,402 ps receive, +5,327 ps transmit clocks | `make synth` |
 | Every unit of `bnt_node` after layout, both corners | every net routed, no router DRC, no negative setup or hold slack | 19 units, 0 DRC each, worst setup +4 ps (`bnt_frame_gen`, WC), worst hold +11 ps (`bnt_bqm`, BC), GMII transmit hold window met by +668 / +59 ps at WC / BC, each routed netlist proved equal to its RTL; most units on the RTL before this release's changes (`syn/README.rst`); the whole node stopped in clock tree synthesis | `make pnr-UNIT` |
-| Full node | | 380,925 cells and 114,160 um2 | `make synth` |
+| Full node | | 390,779 cells, 97,489 registers, 116 RAM and register file macros, 115,724 um2 | `make synth` |
 | Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | lines 97.8 % (3,236 of 3,309) and branches 95.6 % (1,889 of 1,976) in total over 58 runs; 11 file figures under 90 % and 166 of 595 cover points open, each listed with its reason (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; all 14 tasks passed, 329 s on 8 cores shared with other runs | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 proved equivalent, 2 waived (M27, M69); the equivalence proofs were each run alone, and `make equiv` was not run in full | `make mutants`, `make equiv` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 105 rows on this RTL: 85 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); of the proofs on files this release changed, M44 was proved again, and M17, M22, M30 and M56 were not (see Known issues) | `make ci` on 3b52271, `make equiv` |
 
 ## Known issues
 
@@ -225,12 +224,22 @@ reason. None of them makes `make test` fail.
   (about 22 ns at 1 Gb/s, 807 ns at 10 Mb/s) is not taken off. The
   timestamp is then the SFD instant on the stepped time line, as specified.
   The reference model expects the old time line and skips such frames.
-- `ingress_ts_100` and `ingress_ts_10` send 400 and 40 frames per port, not
-  the 1,000 of the specification, to keep the runs short, so their mean
-  limit is four standard errors (0.16 and 0.51 ns). The interlink is not
-  measured. In `bmca_failover` the mean offset on port A stays near
-  -0.86 ns because its Syncs meet only two SFD phases against the core
-  clock, which the timestamp quantization then does not average out.
+- In CI, `ingress_ts_100` and `ingress_ts_10` send 400 and 40 frames per
+  port, so their mean limit is four standard errors (0.16 and 0.51 ns).
+  `make test` also runs the specification's 1,000 frames per port at both
+  speeds (`ingress_ts_100_long`, `ingress_ts_10_long`). The interlink's
+  ingress timestamp is not measured on its own, because `m_tuser_t` carries
+  the ingress time of ring frames only, and only the residence runs from C
+  take it in. In `bmca_failover` the mean offset on port A stays near -0.86
+  ns because its Syncs meet only two SFD phases against the core clock,
+  which the timestamp quantization then does not average out.
+- `make regress` has not yet run in one call, and the node lines of `make
+  seeds` (`basic_danh_rand`, `reg_map_rand`, `backpressure`, `danp`,
+  `mode_change` and `resets` at seeds 1001 to 1020) have never run. CI and
+  `make mutants` count the rows proved equivalent as equivalent without
+  proving them again. This release changed the files of M17, M22, M30, M44
+  and M56. M44 was proved equivalent again on this RTL (`make equiv`), and
+  the proofs of M17, M22, M30 and M56 were not run again.
 - The servo drops a Sync sample whose combination window closes while the
   loop is still busy with the previous one, and a Sync that was not admitted
   gives no sample.
@@ -334,11 +343,6 @@ reason. None of them makes `make test` fail.
 - The reference model predicts the copies of a PTP runt exactly only when
   the runt is shorter than the 34-byte PTP header. A runt with a whole
   header and a short body is not predicted separately.
-- CI takes well over the half hour the project aims at. In the last run
-  of the targets one after another on 8 cores shared with other jobs,
-  `make test` took 57 minutes, `make mutants` 21 and `make formal` 4, and
-  the coverage build of the node alone 8 to 25 minutes. The ring, QuadBox
-  and LAN runs and the full residence runs take most of it.
 - The reference model counts the PTP share short by generated PTP messages
   and by a PTP frame whose copy to the port has left while another of its
   copies waits, keeps its PTP counters through CLEAR_COUNTERS, and ends a
