@@ -802,8 +802,10 @@ about two rows to every RTL file that had none (M55 to M104), 27 files in
 all. A row whose test is a listed known issue is planted but not run, and it
 is reported as pending until the test passes.
 
-The last ``make mutants`` run, on this RTL with every row, gave the tally
-below.
+The last run of every row was the ``make ci`` run on commit 3b52271 of this
+release, which picked every row because the table had changed. It gave the
+tally below. The rows counted equivalent were not proved again in that run
+(see `Release runs`_).
 
 .. list-table::
    :header-rows: 1
@@ -948,8 +950,8 @@ was not run.
      - see `Mutants`_
    * - ``make synth``
      - the whole node at the slow corner, 384 MHz
-     - met, worst +8 ps on ``core_clk``, from the interlink transmit path's
-       patch report into the context table (380,925 cells, 114,160 um2)
+     - met on this release's RTL, worst +35 ps on ``core_clk`` in the time
+       base's nanoseconds of the time of day (390,779 cells, 115,724 um2)
    * - ``make pnr``
      - every unit of ``bnt_node`` laid out from its own file list, one
        config and the node's SDC, checked at both corners, and each routed
@@ -971,9 +973,10 @@ was not run.
    * - ``make equiv``
      - every equivalence proof of the mutant table from scratch in its own
        build folder
-     - not run in full since the RTL changes of this release; each new
-       proof (M56, M65, M67, M71, M73, M77, M95, M97, M102) passed alone
-       with ``make equiv EQUIV_MUTANTS=MNN``
+     - not run in full on this release's RTL. Of the proofs whose files
+       this release changed, M44 passed again with ``make equiv
+       EQUIV_MUTANTS=M44``, and M17, M22, M30 and M56 were not proved
+       again (M30 was stopped after about 1,900 of its 9,000 partitions)
    * - ``make model``
      - the two Murphi models
      - not run since the RTL changes of this release

@@ -146,8 +146,10 @@ a machine shared with other jobs.
 | 3b52271 | 8 | 109 tests, 14 formal tasks, all 105 mutant rows, because the mutant table had changed | 1,374 s |
 
 When the mutant table changes, CI runs every row, and that case was not
-timed on 2 cores. The run on 3b52271 is the last full mutant run (85
-killed, 18 counted equivalent, 2 waived). `make regress` has not yet run
+timed on 2 cores. The run on 3b52271 is the last full mutant run: of the
+table's 104 rows, 84 killed, 18 counted equivalent and 2 waived. It also
+ran one row that the drawing script had not drawn, which was then taken
+out of the table, so the next CI run picks every row again. `make regress` has not yet run
 in one call, and the last runs of its parts are given in the test plan
 (Release runs).
 
@@ -173,7 +175,7 @@ The commands of the simulator and the synthesis and layout tools are in
 | Full node | | 390,779 cells, 97,489 registers, 116 RAM and register file macros, 115,724 um2 | `make synth` |
 | Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | lines 97.8 % (3,236 of 3,309) and branches 95.6 % (1,889 of 1,976) in total over 58 runs; 11 file figures under 90 % and 166 of 595 cover points open, each listed with its reason (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; all 14 tasks passed, 329 s on 8 cores shared with other runs | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 105 rows on this RTL: 85 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); of the proofs on files this release changed, M44 was proved again, and M17, M22, M30 and M56 were not (see Known issues) | `make ci` on 3b52271, `make equiv` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); of the proofs on files this release changed, M44 was proved again, and M17, M22, M30 and M56 were not (see Known issues) | `make ci` on 3b52271, `make equiv` |
 
 ## Known issues
 
