@@ -43,8 +43,9 @@ What is built and tested now:
   PTP context table with one read port shared by time slot and its entry
   data in register files, the correctionField rewritten in flight from the
   scheduled egress time with link delay and asymmetry, two-step Syncs held
-  and folded into one-step form with their Follow_Up, Follow_Up timeout, and
-  a two-step egress mode per port with Follow_Ups generated per port.
+  (their parked work items in a register file) and folded into one-step form
+  with their Follow_Up, Follow_Up timeout, and a two-step egress mode per
+  port with Follow_Ups generated per port.
 - Peer delay on each ring port: requester and responder, one-step or
   two-step, and a shift-based filter of the link delay.
 - A frame generator that builds Sync, Follow_Up, Announce and Pdelay frames
