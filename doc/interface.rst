@@ -1036,7 +1036,9 @@ MODE
   transition and cleared by the next MODE write.
 
 PORT_CTRL
-  A_SPEED and B_SPEED are changed only while the port is disabled.
+  A_SPEED and B_SPEED are changed only while the port is disabled, or by
+  the write that disables or enables the port. A speed change of a port
+  that stays enabled is not allowed, and an assertion flags it.
 
 PORT_STATUS
   A_LINK and B_LINK are ``i_a_link_up`` and ``i_b_link_up`` through a

@@ -135,7 +135,7 @@ use for "the first access after a reset".
 
 Port speed is set per port in PORT_CTRL and reaches the MAC domains through
 ``bnt_sync_bit``. Software changes a port speed only while that port is
-disabled. The node is full duplex only.
+disabled, or in the write that disables or enables it. The node is full duplex only.
 
 Reset of one domain alone
 -------------------------

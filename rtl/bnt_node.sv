@@ -911,7 +911,7 @@ module bnt_node
   ));
 
   // The parsers register their speed decode, so a ring port changes speed only while
-  // it is disabled
+  // it is disabled, or in the write that disables or enables it
   speed_e [NUM_RING-1:0] speed_last;
   logic   [NUM_RING-1:0] enabled_last;
 
@@ -923,7 +923,7 @@ module bnt_node
   for (genvar port = 0; port < NUM_RING; port++) begin : g_speed_checks
     a_speed_while_disabled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      port_speed[port] != speed_last[port] |-> !cfg.port_en[port] && !enabled_last[port]);
+      port_speed[port] != speed_last[port] |-> !cfg.port_en[port] || !enabled_last[port]);
   end
 
 `endif
