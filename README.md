@@ -165,12 +165,12 @@ The commands of the simulator and the synthesis and layout tools are in
 | The same for one-step event messages with the correctionField rewrite, A to B and B to A | within 600 ns | max 529.7 ns, mean 513.0 ns over 48 messages | `make test` (ptp_latency) |
 | Both ring ports at line rate with minimum-size frames, the same frames in both directions, link A cut in mid-frame in mid-run | nothing lost, every frame reaches the interlink exactly once | 300 of 300 delivered once, none lost or duplicated | `make test` (node_line_rate) |
 | Four DANH nodes in a ring plus a DANP pair, minimum-size frames at 100 % of line rate on every ring link, one link cut mid-run | nothing lost, every frame reaches each interlink exactly once | 1,200 of 1,200 ring deliveries and 800 of 800 PRP deliveries, each exactly once | `make test` (ring) |
-| Residence-time error over the six port pairs at 1 Gb/s and 100 Mb/s, background load up to 90 % | within 6 ns, mean within 1 ns, over 10,000 event messages | 13,680 messages in 11 runs, max 2.554 ns, mean 0.003 ns | `make test` (tc_residence_*, union by `dv/scripts/ptp_residence.py`) |
-| Servo against a double-precision NumPy model of the same loop | within 2 ns | max 0.422 ns (servo_model 0.422, ptp_gm_interlink 0.374, bmca_failover 0.184); the servo unit testbench at logSyncInterval -7, -4 and 0 within 2 ns with LOCK at the model's Sync | `make test` (servo_model, ptp_gm_interlink, bmca_failover, servo_unit_*) |
+| Residence-time error over the six port pairs at 1 Gb/s and 100 Mb/s, background load up to 90 % | within 6 ns, mean within 1 ns, over 10,000 event messages | 13,680 messages in 11 runs, max 2.554 ns, mean 0.001 ns | `make test` (tc_residence_*, union by `dv/scripts/ptp_residence.py`) |
+| Servo against a double-precision NumPy model of the same loop | within 2 ns | max 0.383 ns (servo_model 0.291, ptp_gm_interlink 0.367, bmca_failover 0.383); the servo unit testbench at logSyncInterval -7, -4 and 0 within 2 ns with LOCK at the model's Sync | `make test` (servo_model, ptp_gm_interlink, bmca_failover, servo_unit_*) |
 | Filtered link delay against the model, 1000, 100 and 10 Mb/s, with lost responses | within 2 ns (test plan) | within 0.6 ns at every speed | `make test` (pdelay_speeds_*) |
-| Slave time error against the grandmaster model after lock, six nodes of the ring top, grandmasters behind two interlinks, peer delay on | within 30 ns (specification, Targets) plus 2 ns of uncorrected path error | max 1.04 ns time of day, 2.56 ns 1PPS and sampling pulse | `make test` (ring_clock_lock) |
-| One grandmaster per LAN in the PRP pair, the better one stopped | failover within the Announce receipt timeout (7.81 ms), within the bound while locked | new lock 7.63 ms after the stop, max 2.40 ns on LAN B's grandmaster | `make test` (lan_clock_failover) |
-| Time error with both paths against one path, same seeded error of plus or minus 20 ns per path | both paths smaller | standard deviation 2.459 ns with both paths, 3.480 ns with one (ratio 0.707, pooled over two nodes) | `make test` (lan_clock_jitter) |
+| Slave time error against the grandmaster model after lock, six nodes of the ring top, grandmasters behind two interlinks, peer delay on | within 30 ns (specification, Targets) plus 2 ns of uncorrected path error | max 2.98 ns time of day, 4.84 ns 1PPS and sampling pulse | `make test` (ring_clock_lock) |
+| One grandmaster per LAN in the PRP pair, the better one stopped | failover within the Announce receipt timeout (7.81 ms), within the bound while locked | LAN B's grandmaster followed 7.60 ms after the stop and locked at 7.64 ms, max 2.41 ns on LAN B's grandmaster | `make test` (lan_clock_failover) |
+| Time error with both paths against one path, same seeded error of plus or minus 20 ns per path | both paths smaller | standard deviation 6.140 ns with both paths, 10.811 ns with one (ratio 0.568, pooled over two nodes) | `make test` (lan_clock_jitter) |
 | Core clock at the slow corner, before layout | 384 MHz, no negative slack | met, worst +35 ps on `core_clk` (time base, nanoseconds of the time of day); +2,402 ps receive, +5,327 ps transmit clocks | `make synth` |
 | Every unit of `bnt_node` after layout, both corners | every net routed, no router DRC, no negative setup or hold slack | 19 units, 0 DRC each, worst setup +4 ps (`bnt_frame_gen`, WC), worst hold +11 ps (`bnt_bqm`, BC), GMII transmit hold window met by +668 / +59 ps at WC / BC, each routed netlist proved equal to its RTL; most units on the RTL before this release's changes (`syn/README.rst`); the whole node stopped in clock tree synthesis | `make pnr-UNIT` |
 | Full node | | 390,779 cells, 97,489 registers, 116 RAM and register file macros, 115,724 um2 | `make synth` |
