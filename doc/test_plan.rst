@@ -924,19 +924,15 @@ was not run.
        the ring, QuadBox and LAN tops, all eleven residence runs, and the
        1,000-frame ingress timestamp runs at 100 and 10 Mb/s
        (``ingress_ts_100_long``, ``ingress_ts_10_long``)
-     - the 130 lines of commit 0eaa838, before this split and before the
-       receive parser, time base and transmit MAC changes of this release:
-       125 passed, and ``ring``, ``ring_node_table``,
-       ``ring_san_proxy_full``, ``quad_skew`` and ``quad_backpressure``
-       passed in the simulator but failed their capture check because
-       tshark was missing on that machine. On the same RTL, the lines added
-       with the split ran one at a time and passed: ``ring_short``,
-       ``quad_skew_short``, ``lan_clock_jitter_short``,
-       ``ingress_ts_100_long`` (means -0.469 and -0.505 ns on A and B over
-       1,000 frames each) and ``ingress_ts_10_long`` (-0.491 and -0.497
-       ns, 1,807 s of wall time). Both 1,000-frame runs passed again with
-       the same figures on this release's RTL, and the short runs pass in
-       ``make ci``
+     - the 147 lines on commit 3b52271 of this release: 145 passed, and
+       ``reg_map`` and ``reg_map_rand`` failed on the new assertion that a
+       port speed changes only while the port is disabled, because the test
+       changes the speed in the write that disables or enables the port.
+       The interface now allows that write, and both passed alone after the
+       change. The figures of the README come from this run, among them
+       the residence union of 11 runs (13,680 event messages, max 2.554 ns,
+       mean 0.001 ns) and the 1,000-frame ingress timestamp runs at 100 and
+       10 Mb/s
    * - ``make seeds``
      - seeds 1001 to 1020 of the eight transmit path lines, ``tc_unit``,
        ``tc_unit_rand``, and the node tests ``basic_danh_rand``,
