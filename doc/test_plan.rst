@@ -802,7 +802,7 @@ about two rows to every RTL file that had none (M55 to M104), 27 files in
 all. A row whose test is a listed known issue is planted but not run, and it
 is reported as pending until the test passes.
 
-The last run of every row was the ``make ci`` run on commit 3b52271 of this
+The last run of every row was the ``make ci`` run on commit c646708 of this
 release, which picked every row because the table had changed. It gave the
 tally below. The rows counted equivalent were not proved again in that run
 (see `Release runs`_).

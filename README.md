@@ -108,7 +108,7 @@ make regress
 `make ci` runs the lint and the synthesis lint, and then, in one parallel
 make with the longest runs first, the tests named in `dv/tests/ci.list`, every
 formal task and the mutant rows whose RTL file changed since the last full
-mutant run. The last full mutant run was on commit 3b52271. `dv/mutants/pick.py`
+mutant run. The last full mutant run was on commit c646708. `dv/mutants/pick.py`
 reads that sentence, and picks every row when the sentence or its commit is
 missing or when the mutant table changed since that commit. The CI tests are
 every unit testbench line, short runs of the ring, QuadBox and LAN tops, one
@@ -144,13 +144,11 @@ a machine shared with other jobs.
 | commit | cores | runs | wall time |
 | --- | --- | --- | --- |
 | d576696 | 2 (`taskset -c 0,1`) | 100 tests, 14 formal tasks, 7 mutant rows of 4 changed RTL files | 1,437 s |
-| 3b52271 | 8 | 109 tests, 14 formal tasks, all 105 mutant rows, because the mutant table had changed | 1,374 s |
+| c646708 | 8 | 110 tests, 14 formal tasks, all 104 mutant rows, because the mutant table had changed | 927 s |
 
 When the mutant table changes, CI runs every row, and that case was not
-timed on 2 cores. The run on 3b52271 is the last full mutant run: of the
-table's 104 rows, 84 killed, 18 counted equivalent and 2 waived. It also
-ran one row that the drawing script had not drawn, which was then taken
-out of the table, so the next CI run picks every row again. `make regress` has not yet run
+timed on 2 cores. The run on c646708 is the last full mutant run: 84
+killed, 18 counted equivalent and 2 waived. `make regress` has not yet run
 in one call, and the last runs of its parts are given in the test plan
 (Release runs).
 
@@ -176,7 +174,7 @@ The commands of the simulator and the synthesis and layout tools are in
 | Full node | | 390,779 cells, 97,489 registers, 116 RAM and register file macros, 115,724 um2 | `make synth` |
 | Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | lines 97.8 % (3,236 of 3,309) and branches 95.6 % (1,889 of 1,976) in total over 58 runs; 11 file figures under 90 % and 166 of 595 cover points open, each listed with its reason (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; all 14 tasks passed, 329 s on 8 cores shared with other runs | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); of the proofs on files this release changed, M44 was proved again, and M17, M22, M30 and M56 were not (see Known issues) | `make ci` on 3b52271, `make equiv` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); of the proofs on files this release changed, M44 was proved again, and M17, M22, M30 and M56 were not (see Known issues) | `make ci` on c646708, `make equiv` |
 
 ## Known issues
 
