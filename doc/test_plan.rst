@@ -970,9 +970,10 @@ was not run.
      - every equivalence proof of the mutant table from scratch in its own
        build folder
      - not run in full on this release's RTL. Of the proofs whose files
-       this release changed, M44 passed again with ``make equiv
-       EQUIV_MUTANTS=M44``, and M17, M22, M30 and M56 were not proved
-       again (M30 was stopped after about 1,900 of its 9,000 partitions)
+       this release changed, M44 and M22 passed again with ``make equiv
+       EQUIV_MUTANTS=...``. M30 and M17 were stopped unfinished, after about
+       1,900 of some 9,000 and about 270 of some 1,900 partitions, none of
+       them failed, and M56 was not run again
    * - ``make model``
      - the two Murphi models
      - not run since the RTL changes of this release
