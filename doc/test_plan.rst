@@ -972,8 +972,8 @@ was not run.
      - not run in full on this release's RTL. Of the proofs whose files
        this release changed, M44 and M22 passed again with ``make equiv
        EQUIV_MUTANTS=...``. M30 and M17 were stopped unfinished, after about
-       1,900 of some 9,000 and about 270 of some 1,900 partitions, none of
-       them failed, and M56 was not run again
+       1,900 of some 2,240 and about 270 of 943 partitions, none of them
+       failed, and M56 was not run again
    * - ``make model``
      - the two Murphi models
      - not run since the RTL changes of this release

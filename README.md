@@ -240,8 +240,9 @@ reason. None of them makes `make test` fail.
   `make mutants` count the rows proved equivalent as equivalent without
   proving them again. This release changed the files of M17, M22, M30, M44
   and M56. M44 and M22 were proved equivalent again on this RTL (`make
-  equiv`). The proofs of M17 and M30 were stopped unfinished (about 270 and
-  1,900 partitions proved), and M56 was not run again.
+  equiv`). The proofs of M17 and M30 were stopped unfinished (about 270 of 943
+  and 1,900 of some 2,240 partitions proved, none failed), and M56 was not
+  run again.
 - The servo drops a Sync sample whose combination window closes while the
   loop is still busy with the previous one, and a Sync that was not admitted
   gives no sample.
