@@ -789,6 +789,23 @@ module tb_bqm;
     act_q.push_back(a);
   endfunction
 
+  // Directed phases run with no cancels, no commit delay and every reader stopped
+  function automatic void quiet_rates();
+    cancel_pct   = 0;
+    commit_delay = 0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ready_pct[p] = 0;
+    end
+  endfunction
+
+  task automatic start_forwarder();
+    stop  = 1'b0;
+    abort = 1'b0;
+    fork
+      fwd_proc();
+    join_none
+  endtask
+
   task automatic fwd_proc();
     running++;
     while (!abort) begin
@@ -1409,21 +1426,13 @@ module tb_bqm;
     frame_c copies_b[$];
     bit     ok;
     $display("[%0d] phase priority-7 reserve", cycle);
-    cancel_pct   = 0;
-    commit_delay = 0;
-    for (int p = 0; p < NUM_EGRESS; p++) begin
-      ready_pct[p] = 0;
-    end
+    quiet_rates();
     // The limit changes at a falling edge and holds for two rising edges before any
     // request, so every flop and the assertions see the same value.
     repeat (2) @(posedge clk);
     @(negedge clk);
     cfg.port_cell_limit = QLIM_W'(PRIO7_RESERVE_CELLS + COPY_CELLS);
-    stop = 1'b0;
-    abort = 1'b0;
-    fork
-      fwd_proc();
-    join_none
+    start_forwarder();
     for (int n = 0; n < FRAMES; n++) begin
       frames.push_back(fixed_frame(int'(PORT_C), COPY_CELLS * CELL_BYTES - 24));
       write_frame(int'(PORT_C), frames[n]);
@@ -1489,20 +1498,12 @@ module tb_bqm;
     bit     ok;
     int     taken;
     $display("[%0d] phase PTP share", cycle);
-    cancel_pct   = 0;
-    commit_delay = 0;
-    for (int p = 0; p < NUM_EGRESS; p++) begin
-      ready_pct[p] = 0;
-    end
+    quiet_rates();
     repeat (2) @(posedge clk);
     @(negedge clk);
     cfg.port_cell_limit = QLIM_W'(2);
     cfg.queue_frame_limit = QLIM_W'(1);
-    stop = 1'b0;
-    abort = 1'b0;
-    fork
-      fwd_proc();
-    join_none
+    start_forwarder();
     // three single cells for priority 7, three of 8 cells, then single cells
     for (int n = 0; n < 3; n++) begin
       frames.push_back(fixed_frame(int'(PORT_LOCAL), 60));
@@ -1588,16 +1589,8 @@ module tb_bqm;
     bit     ok;
     int     turns_before;
     $display("[%0d] phase PTP local turn", cycle);
-    cancel_pct   = 0;
-    commit_delay = 0;
-    for (int p = 0; p < NUM_EGRESS; p++) begin
-      ready_pct[p] = 0;
-    end
-    stop  = 1'b0;
-    abort = 1'b0;
-    fork
-      fwd_proc();
-    join_none
+    quiet_rates();
+    start_forwarder();
     for (int n = 0; n < 1 + TRANSIT_COPIES + LOCAL_COPIES; n++) begin
       frames.push_back(fixed_frame(int'(PORT_LOCAL), 60));
     end
@@ -1645,16 +1638,8 @@ module tb_bqm;
     frame_c other [$];
     bit     ok;
     $display("[%0d] phase supervision copies held", cycle);
-    cancel_pct   = 0;
-    commit_delay = 0;
-    for (int p = 0; p < NUM_EGRESS; p++) begin
-      ready_pct[p] = 0;
-    end
-    stop  = 1'b0;
-    abort = 1'b0;
-    fork
-      fwd_proc();
-    join_none
+    quiet_rates();
+    start_forwarder();
     for (int n = 0; n < 4; n++) begin
       frames.push_back(fixed_frame(int'(PORT_LOCAL), 60));
       write_frame(int'(PORT_LOCAL), frames[n]);
@@ -1716,20 +1701,12 @@ module tb_bqm;
     frame_c long_frame;
     bit     ok;
     $display("[%0d] phase supervision queue", cycle);
-    cancel_pct   = 0;
-    commit_delay = 0;
-    for (int p = 0; p < NUM_EGRESS; p++) begin
-      ready_pct[p] = 0;
-    end
+    quiet_rates();
     repeat (2) @(posedge clk);
     @(negedge clk);
     cfg.port_cell_limit = QLIM_W'(3);
     cfg.queue_frame_limit = QLIM_W'(3);
-    stop  = 1'b0;
-    abort = 1'b0;
-    fork
-      fwd_proc();
-    join_none
+    start_forwarder();
     for (int n = 0; n < 7; n++) begin
       frames.push_back(fixed_frame(int'(PORT_LOCAL), 60));
       write_frame(int'(PORT_LOCAL), frames[n]);
