@@ -2657,12 +2657,11 @@ Errors and counters
 Each received frame counts in exactly one of RX_GOOD or one error counter of
 its port, the first that applies in this order: RX_TRUNC, RX_OVERSIZE,
 RX_RUNT, RX_ALIGN_ERR, RX_ERR, RX_FCS_ERR. RX_LSDU_ERR, RX_WRONG_LAN,
-RX_OWN_DROP, RX_ADM_DROP and RX_TS_MISMATCH count in addition. An LSDU
-error is not in the ordered list, so an HSR-tagged frame whose only fault is
-its LSDU size counts RX_GOOD and RX_LSDU_ERR. A runt is not checked for
-its LSDU size and never counts RX_LSDU_ERR, because its LSDU size field
-describes a frame that did not arrive whole. A frame that is not good is
-never delivered and never enqueued store-and-forward.
+RX_OWN_DROP, RX_ADM_DROP and RX_TS_MISMATCH count in addition. Only a
+frame that counts RX_GOOD is checked for its LSDU size, so an HSR-tagged
+frame whose only fault is its LSDU size counts RX_GOOD and RX_LSDU_ERR, and
+a frame with an error of the ordered list never counts RX_LSDU_ERR. A frame
+that is not good is never delivered and never enqueued store-and-forward.
 
 .. list-table::
    :header-rows: 1
@@ -2690,8 +2689,8 @@ never delivered and never enqueued store-and-forward.
    * - RX_TS_MISMATCH
      - SFD pairing mismatch (ring ports only)
    * - RX_LSDU_ERR
-     - HSR-tagged frame, not a runt, whose LSDU size does not match, in any
-       mode
+     - HSR-tagged frame that counts RX_GOOD and whose LSDU size does not
+       match, in any mode
    * - RX_WRONG_LAN
      - DANP frame with a valid RCT of the other LAN
    * - RX_OWN_DROP
