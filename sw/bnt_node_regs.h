@@ -59,7 +59,7 @@
 #define BNT_SPEED_10                2u
 
 #define BNT_PORT_STATUS             0x024u
-#define BNT_PORT_STATUS_RESET       0x00000000u
+#define BNT_PORT_STATUS_RESET       0x00000010u
 #define BNT_PORT_STATUS_MASK        0x00000013u
 #define BNT_PORT_STATUS_A_LINK      (1u << 0)
 #define BNT_PORT_STATUS_B_LINK      (1u << 1)
@@ -332,7 +332,7 @@
 #define BNT_NT_KEY_HI_MASK          0x0000FFFFu
 
 #define BNT_NT_STATUS               0x1B4u
-#define BNT_NT_STATUS_RESET         0x00000000u
+#define BNT_NT_STATUS_RESET         0x00000001u
 #define BNT_NT_STATUS_MASK          0x003FFF03u
 #define BNT_NT_STATUS_BUSY          (1u << 0)
 #define BNT_NT_STATUS_FOUND         (1u << 1)
