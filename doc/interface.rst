@@ -326,7 +326,8 @@ Time
      - level, OR over IRQ_STATUS AND IRQ_ENABLE, one cycle after them
 
 The three time-of-day outputs change together every core cycle and always
-belong to one instant.
+belong to one instant. The value shown in a cycle is the time of day at the
+rising edge that starts it.
 
 Parameter
 ---------
@@ -386,7 +387,8 @@ Transmit (``m_axis``)
   a gap, since they wait for that instant and for the transparent clock.
 - A core reset abandons a frame in transmission without ``tlast``. The
   receiver recognizes the next frame by its SOF.
-- With C_EN low nothing is delivered.
+- With C_EN low no copy is made for C, and copies already queued are still
+  sent.
 
 ``m_tuser_t`` layout
 --------------------

@@ -323,7 +323,7 @@ An HSR-tagged frame arriving on A or B is handled as follows.
 
 1. If SA equals the own MAC, the frame is dropped and counts RX_OWN_DROP.
    In HSR-SAN a frame whose SA is in the proxy node table is dropped and
-   counted the same way.
+   counted the same way. A runt with the own SA may count RX_OWN_DROP.
 2. It is forwarded unchanged, tag kept, to the other ring port, unless the
    node is the sole destination, the DA is link-local, the class is PDELAY,
    or the forwarded bit of that port is already set. The forwarded bit is
@@ -1024,8 +1024,10 @@ word times:
 The timeout acts on the readers only. The writer keeps writing, and the
 frame completes normally and is judged by its own end status, so the
 timeout does not by itself make the frame RX_TRUNC. Its store-and-forward
-copies and its delivery are decided at its end as for any other frame. A
-link cut or a receive reset also ends the frame as truncated, through its
+copies and its delivery are decided at its end as for any other frame. An
+egress whose cut-through copy the timeout ended then gets a
+store-and-forward copy if the frame is good and its forwarded bit is clear.
+A link cut or a receive reset also ends the frame as truncated, through its
 own end status. The egress MAC often runs dry before the stall time and
 aborts on underrun.
 
@@ -2692,7 +2694,7 @@ that is not good is never delivered and never enqueued store-and-forward.
      - HSR-tagged frame that counts RX_GOOD and whose LSDU size does not
        match, in any mode
    * - RX_WRONG_LAN
-     - DANP frame with a valid RCT of the other LAN
+     - DANP frame with a valid RCT of the other LAN, own frames included
    * - RX_OWN_DROP
      - own frame (or a proxied SA in HSR-SAN) returned from the ring
    * - RX_ADM_DROP
@@ -2758,8 +2760,8 @@ next frame start, which on a ring port comes after ``rx_dv`` has been low
 and on the interlink at the next SOF. A frame on a ring port whose link is
 down or falls ends as truncated (see `Errors and counters`_). Copies
 already queued to a port whose link goes down are still sent. With C_EN
-low, ``o_s_axis_tready`` is high and beats are discarded uncounted, and
-nothing is delivered to C.
+low, ``o_s_axis_tready`` is high and beats are discarded uncounted. No
+copy is made for C, and copies already queued are still sent.
 
 Interlink framing
 -----------------
@@ -2790,7 +2792,8 @@ A write to MODE sets MODE_STATUS.BUSY and clears DONE.
 
 1. Frames whose header is decided while BUSY is high are dropped whole and
    count MODE_DROP. Their words are still written and then freed, and they
-   take no sequence number.
+   take no sequence number. A Follow_Up decided while BUSY is high counts
+   MODE_DROP and still matches its held Sync.
 2. Frames decided before the write finish under their latched mode.
 3. When every such frame has passed its end-of-frame commit, the duplicate
    table and the proxy node table are flushed.
