@@ -642,6 +642,9 @@ package tb_pkg;
     bit cut_allowed = 0;  // a reset may cut a frame on the wire
     int cut_frames = 0;
     int extra_flags = 0;  // added to the flags of every frame that ends meanwhile
+    int gap_bytes = 12;  // least idle byte times between two frames
+    int preamble_bytes = 7;
+    int er_at = -1;  // preamble or SFD position with rx_er high, when not negative
 
     function new(virtual tb_gmii_if vif, int port, tb_scoreboard scoreboard, string prefix);
       this.vif = vif;
@@ -686,6 +689,33 @@ package tb_pkg;
       repeat (count) rx_byte(8'h00, 0, 0);
     endtask
 
+    // A position of er_at is a byte at 1 Gb/s and a nibble at MII speeds, counted from the first
+    // preamble byte, so the SFD holds the last position (the last two at MII).
+    task automatic preamble_sfd();
+      if (vif.speed == 0) begin
+        for (int i = 0; i < preamble_bytes; i++) rx_cycle(8'h55, 1, er_at == i);
+        rx_cycle(8'hD5, 1, er_at == preamble_bytes);
+      end else begin
+        for (int i = 0; i < 2 * preamble_bytes; i++) rx_cycle(8'h05, 1, er_at == i);
+        rx_cycle(8'h05, 1, er_at == 2 * preamble_bytes);
+        rx_cycle(8'h0D, 1, er_at == 2 * preamble_bytes + 1);
+      end
+    endtask
+
+    // Bytes after the SFD with no FCS added. The model takes them as a frame, and the capture
+    // leaves them out, because such stubs decode as malformed.
+    task automatic send_burst(bytes_t octets, int flags = 0);
+      int status = er_at >= 0 ? ST_RXER : 0;
+      if (idle_bytes < gap_bytes) idle(gap_bytes - idle_bytes);
+      preamble_sfd();
+      foreach (octets[i]) rx_byte(octets[i], 1, 0);
+      rx_cycle(8'h00, 0, 0);
+      if (vif.speed != 0) rx_cycle(8'h00, 0, 0);
+      idle_bytes = 1;
+      if (model_port >= 0)
+        scoreboard.ingress(model_port, octets, status, $time, flags | extra_flags);
+    endtask
+
     task automatic drive_loop();
       tb_frame frame;
       forever begin
@@ -703,7 +733,7 @@ package tb_pkg;
       int count;
       bytes_t seen;
 
-      if (idle_bytes < 12 + frame.gap) idle(12 + frame.gap - idle_bytes);
+      if (idle_bytes < gap_bytes + frame.gap) idle(gap_bytes + frame.gap - idle_bytes);
       fcs = crc32(frame.bytes, frame.bytes.size());
       if (frame.err == ERR_FCS) begin
         fcs = fcs ^ 32'h0000_0100;
@@ -712,24 +742,19 @@ package tb_pkg;
       octets = frame.bytes;
       for (int i = 0; i < 4; i++) octets.push_back(fcs[8*i+:8]);
 
-      for (int i = 0; i < 7; i++) rx_byte(8'h55, 1, 0);
+      preamble_sfd();
+      if (er_at >= 0) status |= ST_RXER;
+      @(posedge vif.rx_clk);
+      frame.sfd_in_ps = $time;
+      #1;
+      vif.rx_er = 0;
       if (vif.speed == 0) begin
-        rx_cycle(8'hD5, 1, 0);
-        @(posedge vif.rx_clk);
-        frame.sfd_in_ps = $time;
-        #1;
         vif.rxd = octets[0];
-        count   = 1;
       end else begin
-        rx_cycle(8'h05, 1, 0);
-        rx_cycle(8'h0D, 1, 0);
-        @(posedge vif.rx_clk);
-        frame.sfd_in_ps = $time;
-        #1;
         vif.rxd = {4'h0, octets[0][3:0]};
         rx_cycle({4'h0, octets[0][7:4]}, 1, 0);
-        count = 1;
       end
+      count = 1;
 
       for (int i = count; i < octets.size(); i++) begin
         if (frame.err == ERR_CLOCK_STOP && i == frame.err_at) break;
