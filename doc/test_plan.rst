@@ -1401,6 +1401,15 @@ Node
      - FCS, ``rx_er``, runt, oversize and LSDU mismatch at 1 Gb/s in DANH,
        each followed by a good frame, interlink ABORT, runt, oversize and
        ``tkeep``, odd nibble, FCS and ``rx_er`` at 100 Mb/s, IRQ RX_ERROR
+   * - ``rx_er_preamble``
+     - tb_node
+     - ``rx_er`` high for one receive clock of the preamble or SFD of a
+       70-byte HSR-tagged frame with a good FCS, to the own MAC or
+       broadcast, on A and on B: every preamble byte and the SFD at
+       1 Gb/s, every preamble and SFD nibble at 100 Mb/s, and four of them
+       at 10 Mb/s. Each such frame counts RX_ERR and not RX_GOOD, is not
+       delivered and leaves the other ring port only as a bad cut-through
+       copy. A good frame follows each and must pass
    * - ``latency``
      - tb_node
      - SFD in to SFD out at 1 Gb/s with an idle egress, lengths 60 to 75

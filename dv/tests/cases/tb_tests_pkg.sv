@@ -92,6 +92,7 @@ package tb_tests_pkg;
   `include "test_sup_held.svh"
   `include "test_interlink_beats.svh"
   `include "test_rct_pad.svh"
+  `include "test_rx_er_preamble.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -478,6 +479,10 @@ package tb_tests_pkg;
       end
       "interlink_beats": begin
         test_interlink_beats test = new();
+        return test;
+      end
+      "rx_er_preamble": begin
+        test_rx_er_preamble test = new();
         return test;
       end
       default: return null;
