@@ -1463,6 +1463,17 @@ Node
      - tb_node
      - DANH to DANP, DANP to DANH and DANH to HSR-PRP under ring traffic,
        then strict traffic in the new mode
+   * - ``mode_status_poll``
+     - tb_node
+     - MODE written on an idle node, then MODE_STATUS read back to back
+       (one read per 5 core cycles with the register driver), starting at
+       every cycle offset within the read spacing, twice, over changes of
+       mode, NET_ID and LAN_B and a repeated value. Every read must show
+       BUSY with the old ACTIVE_MODE or DONE with the new one, never both
+       clear, and the reads must together sample every cycle from the
+       earliest last BUSY to the latest first DONE. IRQ_STATUS.MODE_DONE
+       must be clear before DONE and set after it, also with IRQ_STATUS
+       read between the MODE_STATUS reads
    * - ``twin_hold``
      - tb_node
      - hold rule in HSR-PRP: the ring copy of a twin RedBox is cut through

@@ -93,6 +93,7 @@ package tb_tests_pkg;
   `include "test_interlink_beats.svh"
   `include "test_rct_pad.svh"
   `include "test_rx_er_preamble.svh"
+  `include "test_mode_status_poll.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -483,6 +484,10 @@ package tb_tests_pkg;
       end
       "rx_er_preamble": begin
         test_rx_er_preamble test = new();
+        return test;
+      end
+      "mode_status_poll": begin
+        test_mode_status_poll test = new();
         return test;
       end
       default: return null;
