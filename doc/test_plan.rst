@@ -1575,6 +1575,18 @@ Node
        ``o_tod_ns``, 1 ns of truncation). Only the first following frame
        of the disturbed port may carry time 0, and then RX_TS_MISMATCH
        must have counted it. At most one mismatch per case
+   * - ``sfd_min_gap``
+     - tb_node
+     - A and B at 1 Gb/s for 100 us, each with back-to-back bursts of one
+       preamble byte, the SFD and 1 to 8 bytes, and now and then (6 %) a
+       good HSR-tagged frame of 60 to 200 bytes with 1 to 7 preamble
+       bytes, all with ``rx_dv`` low for exactly four byte times between
+       them. The start of the same streams runs again at 100 and 10 Mb/s.
+       No assertion may fire, the counters must match the model (RX_RUNT
+       for every burst), RX_TS_MISMATCH must stay 0, and every good frame
+       must be delivered and forwarded as the model predicts, with an
+       ingress time error within the ring port limits for ``m_tuser_t``
+       (specification, Ingress timestamp error)
    * - ``cut_underrun``
      - tb_node
      - the receive clock of A paused in mid-frame for a swept time at each

@@ -94,6 +94,7 @@ package tb_tests_pkg;
   `include "test_rct_pad.svh"
   `include "test_rx_er_preamble.svh"
   `include "test_mode_status_poll.svh"
+  `include "test_sfd_min_gap.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -488,6 +489,10 @@ package tb_tests_pkg;
       end
       "mode_status_poll": begin
         test_mode_status_poll test = new();
+        return test;
+      end
+      "sfd_min_gap": begin
+        test_sfd_min_gap test = new();
         return test;
       end
       default: return null;
