@@ -1401,6 +1401,15 @@ Node
      - FCS, ``rx_er``, runt, oversize and LSDU mismatch at 1 Gb/s in DANH,
        each followed by a good frame, interlink ABORT, runt, oversize and
        ``tkeep``, odd nibble, FCS and ``rx_er`` at 100 Mb/s, IRQ RX_ERROR
+   * - ``rx_er_preamble``
+     - tb_node
+     - ``rx_er`` high for one receive clock of the preamble or SFD of a
+       70-byte HSR-tagged frame with a good FCS, to the own MAC or
+       broadcast, on A and on B: every preamble byte and the SFD at
+       1 Gb/s, every preamble and SFD nibble at 100 Mb/s, and four of them
+       at 10 Mb/s. Each such frame counts RX_ERR and not RX_GOOD, is not
+       delivered and leaves the other ring port only as a bad cut-through
+       copy. A good frame follows each and must pass
    * - ``latency``
      - tb_node
      - SFD in to SFD out at 1 Gb/s with an idle egress, lengths 60 to 75
@@ -1454,6 +1463,17 @@ Node
      - tb_node
      - DANH to DANP, DANP to DANH and DANH to HSR-PRP under ring traffic,
        then strict traffic in the new mode
+   * - ``mode_status_poll``
+     - tb_node
+     - MODE written on an idle node, then MODE_STATUS read back to back
+       (one read per 5 core cycles with the register driver), starting at
+       every cycle offset within the read spacing, twice, over changes of
+       mode, NET_ID and LAN_B and a repeated value. Every read must show
+       BUSY with the old ACTIVE_MODE or DONE with the new one, never both
+       clear, and the reads must together sample every cycle from the
+       earliest last BUSY to the latest first DONE. IRQ_STATUS.MODE_DONE
+       must be clear before DONE and set after it, also with IRQ_STATUS
+       read between the MODE_STATUS reads
    * - ``twin_hold``
      - tb_node
      - hold rule in HSR-PRP: the ring copy of a twin RedBox is cut through
@@ -1555,6 +1575,18 @@ Node
        ``o_tod_ns``, 1 ns of truncation). Only the first following frame
        of the disturbed port may carry time 0, and then RX_TS_MISMATCH
        must have counted it. At most one mismatch per case
+   * - ``sfd_min_gap``
+     - tb_node
+     - A and B at 1 Gb/s for 100 us, each with back-to-back bursts of one
+       preamble byte, the SFD and 1 to 8 bytes, and now and then (6 %) a
+       good HSR-tagged frame of 60 to 200 bytes with 1 to 7 preamble
+       bytes, all with ``rx_dv`` low for exactly four byte times between
+       them. The start of the same streams runs again at 100 and 10 Mb/s.
+       No assertion may fire, the counters must match the model (RX_RUNT
+       for every burst), RX_TS_MISMATCH must stay 0, and every good frame
+       must be delivered and forwarded as the model predicts, with an
+       ingress time error within the ring port limits for ``m_tuser_t``
+       (specification, Ingress timestamp error)
    * - ``cut_underrun``
      - tb_node
      - the receive clock of A paused in mid-frame for a swept time at each

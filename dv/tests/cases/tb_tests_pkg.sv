@@ -92,6 +92,9 @@ package tb_tests_pkg;
   `include "test_sup_held.svh"
   `include "test_interlink_beats.svh"
   `include "test_rct_pad.svh"
+  `include "test_rx_er_preamble.svh"
+  `include "test_mode_status_poll.svh"
+  `include "test_sfd_min_gap.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -478,6 +481,18 @@ package tb_tests_pkg;
       end
       "interlink_beats": begin
         test_interlink_beats test = new();
+        return test;
+      end
+      "rx_er_preamble": begin
+        test_rx_er_preamble test = new();
+        return test;
+      end
+      "mode_status_poll": begin
+        test_mode_status_poll test = new();
+        return test;
+      end
+      "sfd_min_gap": begin
+        test_sfd_min_gap test = new();
         return test;
       end
       default: return null;
