@@ -310,6 +310,8 @@ module bnt_rx_gmii
 
     unique case (state_r)
       ST_IDLE, ST_PREAMBLE: begin
+        // rx_er counts from the first preamble byte on, the SFD byte included
+        er_seen_nxt = dv_r && (er_r || (state_r == ST_PREAMBLE && er_seen_r));
         if (!dv_r) begin
           state_nxt = ST_IDLE;
         end else if (!i_active || !i_enable) begin
@@ -327,7 +329,6 @@ module bnt_rx_gmii
           count_nxt       = '0;
           acc_count_nxt   = '0;
           first_nxt       = 1'b1;
-          er_seen_nxt     = 1'b0;
           overflow_nxt    = 1'b0;
           link_lost_nxt   = !i_link_up;
         end else begin
