@@ -1,4 +1,4 @@
-// Unit testbench of the register file: counter map, cycle races, interrupts and node table commands.
+// Unit testbench of the register file: counters, cycle races, interrupts, mode status and node table.
 module tb_regs;
 
   import bnt_pkg::*;
@@ -10,6 +10,8 @@ module tb_regs;
 
   // Addresses as the interface specification gives them
   localparam int A_CTRL = 'h008;
+  localparam int A_MODE = 'h010;
+  localparam int A_MODE_STATUS = 'h014;
   localparam int A_IRQ_STATUS = 'h100;
   localparam int A_IRQ_ENABLE = 'h104;
   localparam int A_SUP_CTRL = 'h190;
@@ -53,9 +55,11 @@ module tb_regs;
   logic                    rvalid;
   cfg_t                    cfg;
   status_t                 status;
+  status_t                 status_in;
   logic       [NUM_EV-1:0] ev_flat;
   tstamp_t                 now;
   logic       [ IRQ_W-1:0] irq_ev;
+  logic       [ IRQ_W-1:0] irq_ev_in;
   logic                    irq;
 
   bnt_regs u_dut (
@@ -79,15 +83,67 @@ module tb_regs;
       .o_s_axil_rvalid (rvalid),
       .i_s_axil_rready (1'b1),
       .o_cfg           (cfg),
-      .i_status        (status),
+      .i_status        (status_in),
       .i_ev            (stat_ev_t'(ev_flat)),
       .i_now           (now),
-      .i_irq_ev        (irq_ev),
+      .i_irq_ev        (irq_ev_in),
       .o_irq           (irq)
   );
 
   initial clk = 1'b0;
   always #1 clk = !clk;
+
+  // ---------------------------------------------------------------------------
+  // MODE HANDSHAKE OF THE FORWARDING UNIT
+  // ---------------------------------------------------------------------------
+  // A MODE write strobe seen while idle raises BUSY at the next edge. MODE_CYCLES
+  // cycles later BUSY falls with a one-cycle done strobe, and the newest written mode
+  // becomes active at that edge. The done strobe is also the MODE_DONE event, as in the
+  // node.
+  localparam int MODE_CYCLES = 12;
+
+  logic  fwd_busy;
+  logic  fwd_done;
+  mode_e fwd_active;
+  mode_e fwd_next;
+  int    fwd_count;
+  int    done_strobes;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_busy     <= 1'b0;
+      fwd_done     <= 1'b0;
+      fwd_active   <= MODE_DANH;
+      fwd_next     <= MODE_DANH;
+      fwd_count    <= 0;
+      done_strobes <= 0;
+    end else begin
+      fwd_done <= 1'b0;
+      if (cfg.mode_write) fwd_next <= cfg.mode;
+      if (!fwd_busy) begin
+        if (cfg.mode_write) begin
+          fwd_busy  <= 1'b1;
+          fwd_count <= MODE_CYCLES;
+        end
+      end else if (fwd_count != 0) begin
+        fwd_count <= fwd_count - 1;
+      end else begin
+        fwd_busy     <= 1'b0;
+        fwd_done     <= 1'b1;
+        fwd_active   <= cfg.mode_write ? cfg.mode : fwd_next;
+        done_strobes <= done_strobes + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    status_in                = status;
+    status_in.mode_busy      = fwd_busy;
+    status_in.mode_done      = fwd_done;
+    status_in.mode_active    = fwd_active;
+    irq_ev_in                = irq_ev;
+    irq_ev_in[IRQ_MODE_DONE] = irq_ev[IRQ_MODE_DONE] || fwd_done;
+  end
 
   // ---------------------------------------------------------------------------
   // MONITORS
@@ -407,6 +463,114 @@ module tb_regs;
     write(A_IRQ_ENABLE, 32'h0);
   endtask
 
+  // MODE_STATUS as the interface gives it: BUSY 1 and DONE 0 from the cycle after the
+  // commit of a MODE write, then BUSY 0, DONE 1 and the new ACTIVE_MODE at one edge, at
+  // which IRQ_STATUS.MODE_DONE is set too.
+  function automatic logic [31:0] mode_status(bit busy, bit done, mode_e active);
+    return {26'h0, 2'(active), 2'b00, done, busy};
+  endfunction
+
+  task automatic wait_mode_idle();
+    while (fwd_busy || fwd_done) step();
+    step(3);
+  endtask
+
+  // MODE write committing in cycle 0 and a read of addr in cycle offset
+  task automatic mode_race(input mode_e mode, input int addr, input int offset,
+                           output logic [31:0] value);
+    fork
+      begin
+        step(2);
+        write(A_MODE, 32'(mode));
+      end
+      begin
+        step(2 + offset);
+        read_issue(addr);
+        read_finish(value);
+      end
+    join
+    wait_mode_idle();
+  endtask
+
+  task automatic test_mode_status();
+    localparam int LAST_OFFSET = MODE_CYCLES + 8;
+    logic [31:0] value;
+    logic [31:0] irq_value;
+    int done_at;
+    int irq_at;
+    int strobes;
+
+    expect_read(A_MODE_STATUS, 32'h0, "MODE_STATUS reset");
+    write(A_MODE, 32'(MODE_HSR_SAN));
+    wait_mode_idle();
+    expect_read(A_MODE_STATUS, mode_status(0, 1, MODE_HSR_SAN), "after the first transition");
+
+    // a read in every cycle from the commit to past the end of the transition
+    done_at = -1;
+    irq_at  = -1;
+    for (int offset = 0; offset <= LAST_OFFSET; offset++) begin
+      write(A_IRQ_STATUS, 32'(1) << IRQ_MODE_DONE);
+      mode_race(MODE_DANP, A_MODE_STATUS, offset, value);
+      write(A_IRQ_STATUS, 32'(1) << IRQ_MODE_DONE);
+      mode_race(MODE_HSR_SAN, A_IRQ_STATUS, offset, irq_value);
+      if (offset == 0) begin
+        check(value == mode_status(0, 1, MODE_HSR_SAN), $sformatf(
+              "MODE_STATUS read in the commit cycle of MODE reads %h", value));
+      end else if (value == mode_status(0, 1, MODE_DANP)) begin
+        if (done_at < 0) done_at = offset;
+      end else begin
+        check(value == mode_status(1, 0, MODE_HSR_SAN) && done_at < 0, $sformatf(
+              "MODE_STATUS read %0d cycles after the commit of MODE reads %h", offset, value));
+      end
+      if (offset > 0 && irq_value[IRQ_MODE_DONE]) begin
+        if (irq_at < 0) irq_at = offset;
+      end else if (offset > 0) begin
+        check(irq_at < 0, $sformatf(
+              "IRQ_STATUS.MODE_DONE read %0d cycles after the commit of MODE is clear again", offset));
+      end
+    end
+    check(done_at > 0, "MODE_STATUS never showed the end of the transition");
+    check(irq_at == done_at, $sformatf(
+          "IRQ_STATUS.MODE_DONE reads 1 from %0d cycles after the commit, DONE from %0d", irq_at,
+          done_at));
+
+    // A second write around the end of a running transition. Reads from the cycle after
+    // its commit show BUSY without DONE, or the end of a transition that applied it.
+    for (int delay = MODE_CYCLES - 2; delay <= MODE_CYCLES + 6; delay++) begin
+      for (int offset = 1; offset <= 3; offset++) begin
+        strobes = done_strobes;
+        fork
+          begin
+            step(2);
+            write(A_MODE, 32'(MODE_DANP));
+          end
+          begin
+            step(2 + delay);
+            fork
+              begin
+                step(2);
+                write(A_MODE, 32'(MODE_HSR_PRP));
+              end
+              begin
+                step(2 + offset);
+                read_issue(A_MODE_STATUS);
+                read_finish(value);
+              end
+            join
+          end
+        join
+        wait_mode_idle();
+        check(value[1:0] == 2'b01 || value == mode_status(0, 1, MODE_HSR_PRP), $sformatf(
+              "MODE_STATUS read %0d cycles after a MODE write %0d cycles after another reads %h",
+              offset, delay, value));
+        expect_read(A_MODE_STATUS, mode_status(0, 1, MODE_HSR_PRP), $sformatf(
+                    "after two MODE writes %0d cycles apart", delay));
+        check(done_strobes - strobes inside {[1 : 2]}, "two MODE writes gave no transition end");
+      end
+    end
+    write(A_IRQ_STATUS, 32'hFFFF_FFFF);
+  endtask
+
   task automatic test_supervision_registers();
     expect_read(A_SUP_CTRL, 32'h0, "SUP_CTRL reset");
     expect_read(A_NODE_TICK, 32'd384000, "NODE_TICK reset");
@@ -540,6 +704,7 @@ module tb_regs;
     rst_n = 1'b1;
     step(3);
 
+    test_mode_status();
     test_supervision_registers();
     test_counter_map();
     test_counter_read_race();

@@ -133,6 +133,7 @@ module bnt_regs
   logic   ctrl_write;
   logic   tb_ctrl_write;
   logic   clear_counters;
+  logic   mode_write;
   logic   mode_write_r;
   logic   step_r;
   logic   slew_r;
@@ -146,6 +147,7 @@ module bnt_regs
   assign ctrl_write     = write_do && write_word == word(ADDR_CTRL);
   assign tb_ctrl_write  = write_do && write_word == word(ADDR_TB_CTRL);
   assign clear_counters = ctrl_write && w_strb_r[0] && w_data_r[CTRL_CLEAR_COUNTERS];
+  assign mode_write     = write_do && write_word == word(ADDR_MODE);
   assign snapshot       = tb_ctrl_write && w_strb_r[0] && w_data_r[TB_CTRL_SNAPSHOT];
 
   always_ff @(posedge i_clk) begin
@@ -157,7 +159,7 @@ module bnt_regs
       snap_res_r   <= '0;
       now_prev_r   <= '0;
     end else begin
-      mode_write_r <= write_do && write_word == word(ADDR_MODE);
+      mode_write_r <= mode_write;
       now_prev_r   <= i_now;
       step_r       <= tb_ctrl_write && w_strb_r[0] && w_data_r[TB_CTRL_STEP];
       slew_r       <= tb_ctrl_write && w_strb_r[0] && w_data_r[TB_CTRL_SLEW];
@@ -195,12 +197,14 @@ module bnt_regs
   // ---------------------------------------------------------------------------
   // STATUS AND INTERRUPTS
   // ---------------------------------------------------------------------------
-  logic             mode_done_r;
-  logic [IRQ_W-1:0] irq_status_r;
-  logic [IRQ_W-1:0] irq_clear;
-  logic [IRQ_W-1:0] irq_status_nxt;
-  logic [IRQ_W-1:0] irq_enable_nxt;
-  logic             irq_r;
+  logic              mode_busy;
+  logic              mode_done_r;
+  mode_e             mode_active_r;
+  logic  [IRQ_W-1:0] irq_status_r;
+  logic  [IRQ_W-1:0] irq_clear;
+  logic  [IRQ_W-1:0] irq_status_nxt;
+  logic  [IRQ_W-1:0] irq_enable_nxt;
+  logic              irq_r;
 
   assign irq_clear = (write_do && write_word == word(
       ADDR_IRQ_STATUS
@@ -214,21 +218,36 @@ module bnt_regs
   )) ? (rw_r[RW_IRQ_ENABLE][IRQ_W-1:0] & ~byte_mask[IRQ_W-1:0]) | (w_data_r[IRQ_W-1:0] & byte_mask[IRQ_W-1:0]) :
       rw_r[RW_IRQ_ENABLE][IRQ_W-1:0];
 
-  // A MODE write starts a new transition, so it clears DONE even when the previous
-  // transition ends in the same cycle.
+  // BUSY is held through the done strobe of the forwarding unit and ACTIVE_MODE is read
+  // one cycle late. The unit clears its BUSY and changes the mode in the strobe cycle,
+  // while DONE and IRQ_STATUS.MODE_DONE are set from the strobe one cycle later. The MODE
+  // write strobe reads as BUSY until the unit raises its own.
+  assign mode_busy = i_status.mode_busy || i_status.mode_done || mode_write_r;
+
+  // A done strobe in the commit cycle of a MODE write or in the next cycle belongs to the
+  // previous transition, because the forwarding unit takes the write as a new one. It
+  // leaves DONE clear.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mode_done_r  <= 1'b0;
       irq_status_r <= '0;
       irq_r        <= 1'b0;
     end else begin
-      if (write_do && write_word == word(ADDR_MODE)) begin
+      if (mode_write || mode_write_r) begin
         mode_done_r <= 1'b0;
       end else if (i_status.mode_done) begin
         mode_done_r <= 1'b1;
       end
       irq_status_r <= (irq_status_r & ~irq_clear) | i_irq_ev;
       irq_r        <= |(irq_status_nxt & irq_enable_nxt);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_active_r <= MODE_DANH;
+    end else begin
+      mode_active_r <= i_status.mode_active;
     end
   end
 
@@ -283,18 +302,20 @@ module bnt_regs
   end
 
   bnt_regs_status u_status (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_sample    (ar_have_r),
-      .i_word      (read_word),
-      .i_status    (i_status),
-      .i_mode_done (mode_done_r),
-      .i_irq_status(irq_status_r),
-      .i_epoch     (i_now.epoch),
-      .i_snap_tod  (snap_tod_r),
-      .i_snap_res  (snap_res_r),
-      .i_nt_busy   (nt_busy),
-      .o_value     (status_value)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sample     (ar_have_r),
+      .i_word       (read_word),
+      .i_status     (i_status),
+      .i_mode_busy  (mode_busy),
+      .i_mode_done  (mode_done_r),
+      .i_mode_active(mode_active_r),
+      .i_irq_status (irq_status_r),
+      .i_epoch      (i_now.epoch),
+      .i_snap_tod   (snap_tod_r),
+      .i_snap_res   (snap_res_r),
+      .i_nt_busy    (nt_busy),
+      .o_value      (status_value)
   );
 
   bnt_stats u_stats (
@@ -447,6 +468,8 @@ module bnt_regs
   a_read_pipeline :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ar_have_r |=> merge_r && !ar_have_r ##1 rvalid_r);
+  a_mode_done_as_busy_falls :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(mode_busy) |-> $rose(mode_done_r));
   a_strobes_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     step_r || slew_r || mode_write_r |=> !(step_r || slew_r || mode_write_r));

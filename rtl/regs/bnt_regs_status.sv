@@ -8,10 +8,12 @@ module bnt_regs_status
     input  logic                    i_rst_n,
     input  logic                    i_sample,  // read cycle: take the value of i_word
     input  word_addr_t              i_word,
-    /* verilator lint_off UNUSEDSIGNAL */  // mode_done and nt_busy are used in bnt_regs
+    /* verilator lint_off UNUSEDSIGNAL */  // the mode fields and nt_busy are used in bnt_regs
     input  status_t                 i_status,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    i_mode_busy,
     input  logic                    i_mode_done,
+    input  mode_e                   i_mode_active,
     input  logic       [IRQ_W-1:0]  i_irq_status,
     input  logic       [EPOCH_W-1:0] i_epoch,
     input  tod_t                    i_snap_tod,
@@ -35,8 +37,7 @@ module bnt_regs_status
     unique case (i_word)
       word(ADDR_ID): value = ID_VALUE;
       word(ADDR_VERSION): value = VERSION_VALUE;
-      word(ADDR_MODE_STATUS):
-      value = {26'h0, i_status.mode_active, 2'b00, i_mode_done, i_status.mode_busy};
+      word(ADDR_MODE_STATUS): value = {26'h0, i_mode_active, 2'b00, i_mode_done, i_mode_busy};
       word(ADDR_PORT_STATUS): value = {27'h0, i_status.reboot_hold, 2'b00, i_status.link_up};
       word(ADDR_TB_SNAP_SEC_LO): value = i_snap_tod.sec[31:0];
       word(ADDR_TB_SNAP_SEC_HI): value = {16'h0, i_snap_tod.sec[SEC_W-1:32]};
