@@ -47,9 +47,10 @@ module bnt_rx_stamp
 
   assign ts_level = ts_wr_r - ts_rd_r;
 
-  // On a ring port a frame's first word, or the cut word that the MAC sends for a frame a
-  // receive reset cut before it, comes before the next SFD. A new SFD that finds the queue
-  // full anyway replaces the oldest. Dropping the new SFD would let the 4-bit count run
+  // On a ring port the SFD of the next frame can reach the queue before the first word of
+  // a frame, for example after a runt with one preamble byte and the shortest gap. The
+  // pairing then takes the oldest entry and keeps the newer one. A new SFD that finds the
+  // queue full replaces the oldest. Dropping the new SFD would let the 4-bit count run
   // more than 8 past those entries, which then read as newer than every later frame.
   // The interlink can hold several frames between first beat and first word.
   if (PORT == PORT_C) begin : g_keep_oldest
@@ -230,11 +231,10 @@ module bnt_rx_stamp
 `ifndef SYNTHESIS
   a_ts_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ts_level <= TS_PTR_W'(TS_DEPTH));
-  // An SFD entry left behind at a ring frame's first word would stand for a later frame
+  // A ring frame pairs with the oldest entry, so no stale entry is left in front of it
   if (PORT != PORT_C) begin : g_ring_pairing
-    a_pair_takes_all :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_sof_fire |-> ts_pop_count == ts_level);
+    a_pair_is_oldest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sof_fire |-> pair_head);
   end
 `endif
 
