@@ -106,9 +106,10 @@ module bnt_fifo #(
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_pop |-> !o_empty);
 
+  // Compared with === because entries may carry unused fields that were never loaded
   a_head_is_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    !o_empty |-> (o_data == mem_r[rd_ptr_r]));
+    !o_empty |-> (o_data === mem_r[rd_ptr_r]));
 
   a_count_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
