@@ -49,6 +49,20 @@ module bnt_bmca_master
     return msb - 8'(LOG_BIAS);
   endfunction
 
+  // Sync request with the given fields and no egress port yet
+  function automatic gen_req_t sync_request(sync_fields_t fields);
+    gen_req_t req;
+    req              = '0;
+    req.kind         = GEN_SYNC;
+    req.domain       = fields.domain;
+    req.seq_id       = fields.seq_id;
+    req.src_port_id  = own_port_id(fields.clock_id);
+    req.log_interval = fields.log_interval;
+    req.ctx_want     = 1'b1;
+    req.ctx_data.op  = PATCH_ORIGIN;
+    return req;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // INTERVAL TIMERS
   // ---------------------------------------------------------------------------
@@ -115,13 +129,16 @@ module bnt_bmca_master
   // ---------------------------------------------------------------------------
   // DUE MESSAGES
   // ---------------------------------------------------------------------------
-  // A Sync or Announce that falls due waits for the request register. A Sync also waits
-  // until the previous one has every report and Follow_Up behind it.
+  // A Sync or Announce that falls due waits for the request register. A Sync leaves out
+  // the MASTER ports that still owe a report or a Follow_Up of an earlier Sync, and it
+  // waits only while every MASTER port owes.
   logic         master_any;
   logic         sync_due_r;
   logic         announce_due_r;
-  egress_mask_t wait_r;  // ports whose report of the own Sync is owed
+  egress_mask_t wait_r;  // ports whose report of their own Sync is owed
   egress_mask_t fu_pending_r;  // ports owed a Follow_Up
+  egress_mask_t owe;
+  egress_mask_t sync_egress;
   logic         req_valid_r;
   logic         load_fu;
   logic         load_sync;
@@ -130,9 +147,11 @@ module bnt_bmca_master
   logic         accept;
 
   assign master_any = i_master != '0;
+  assign owe = wait_r | fu_pending_r;
+  assign sync_egress = i_master & ~owe;
   assign fu_pick = fu_pending_r & ~(fu_pending_r - egress_mask_t'(1));
   assign load_fu = !req_valid_r && fu_pending_r != '0;
-  assign load_sync = !req_valid_r && fu_pending_r == '0 && wait_r == '0 && sync_due_r && master_any;
+  assign load_sync = !req_valid_r && fu_pending_r == '0 && sync_due_r && sync_egress != '0;
   assign load_announce = !req_valid_r && fu_pending_r == '0 && !load_sync && announce_due_r
       && master_any;
   assign accept = req_valid_r && i_gen_ready;
@@ -158,29 +177,33 @@ module bnt_bmca_master
   // ---------------------------------------------------------------------------
   // OWN SYNC AND ITS REPORTS
   // ---------------------------------------------------------------------------
-  // Every egress port of the own Sync owes a report on its context. A two-step report
+  // Every egress port of an own Sync owes a report on its context. A two-step report
   // makes that port owed a Follow_Up with the egress time of day. The context's release
-  // ends the wait of the ports still owing, since their copies were dropped.
+  // ends the wait of the ports still owing it, since their copies were dropped. Each port
+  // keeps the context and fields of the Sync it got, because later Syncs may have gone to
+  // the other ports only.
   logic         [     SEQ_W-1:0] sync_seq_r;
   logic         [     SEQ_W-1:0] announce_seq_r;
-  gen_req_t                      sync_sent_r;  // the last Sync requested
-  ptp_ctx_t                      sync_ctx_r;
+  sync_fields_t                  sync_fields;  // of the Sync loaded now
+  sync_fields_t [NUM_EGRESS-1:0] sent_r;  // of the Sync each port got
+  ptp_ctx_t     [NUM_EGRESS-1:0] ctx_r;
   tod_t         [NUM_EGRESS-1:0] fu_tod_r;
   egress_mask_t                  report_hit;
+  egress_mask_t                  freed;
   logic                          sync_accept;
-  logic                          sync_freed;
   gen_req_t                      req_r;
   gen_req_t                      sync_req;
   gen_req_t                      fu_req;
   gen_req_t                      announce_req;
+  sync_fields_t                  fu_sent;
   tod_t                          fu_tod;
 
   assign sync_accept = accept && req_r.kind == GEN_SYNC;
-  assign sync_freed  = i_ctx_free_valid && i_ctx_free == sync_ctx_r;
 
   always_comb begin
     for (int p = 0; p < NUM_EGRESS; p++) begin
-      report_hit[p] = i_report_valid[p] && wait_r[p] && i_report[p].ctx == sync_ctx_r;
+      report_hit[p] = i_report_valid[p] && wait_r[p] && i_report[p].ctx == ctx_r[p];
+      freed[p]      = i_ctx_free_valid && wait_r[p] && i_ctx_free == ctx_r[p];
     end
   end
 
@@ -192,17 +215,17 @@ module bnt_bmca_master
       announce_seq_r <= '0;
     end else begin
       if (sync_accept) begin
-        wait_r     <= req_r.egress;
         sync_seq_r <= sync_seq_r + SEQ_W'(1);
-      end else if (sync_freed) begin
-        wait_r <= '0;
-      end else begin
-        wait_r <= wait_r & ~report_hit;
       end
       if (accept && req_r.kind == GEN_ANNOUNCE) begin
         announce_seq_r <= announce_seq_r + SEQ_W'(1);
       end
       for (int p = 0; p < NUM_EGRESS; p++) begin
+        if (sync_accept && req_r.egress[p]) begin
+          wait_r[p] <= 1'b1;
+        end else if (freed[p] || report_hit[p]) begin
+          wait_r[p] <= 1'b0;
+        end
         if (report_hit[p] && i_report[p].two_step) begin
           fu_pending_r[p] <= 1'b1;
         end else if (load_fu && fu_pick[p]) begin
@@ -213,10 +236,13 @@ module bnt_bmca_master
   end
 
   always_ff @(posedge i_clk) begin
-    if (sync_accept) begin
-      sync_ctx_r <= i_gen_ctx;
-    end
     for (int p = 0; p < NUM_EGRESS; p++) begin
+      if (load_sync && sync_egress[p]) begin
+        sent_r[p] <= sync_fields;
+      end
+      if (sync_accept && req_r.egress[p]) begin
+        ctx_r[p] <= i_gen_ctx;
+      end
       if (report_hit[p]) begin
         fu_tod_r[p] <= i_report[p].ts.tod;
       end
@@ -227,23 +253,25 @@ module bnt_bmca_master
   // REQUESTS
   // ---------------------------------------------------------------------------
   always_comb begin
-    sync_req              = '0;
-    sync_req.kind         = GEN_SYNC;
-    sync_req.egress       = i_master;
-    sync_req.domain       = i_domain;
-    sync_req.seq_id       = sync_seq_r;
-    sync_req.src_port_id  = own_port_id(i_clock_id);
-    sync_req.log_interval = sync_log_r;
-    sync_req.ctx_want     = 1'b1;
-    sync_req.ctx_data.op  = PATCH_ORIGIN;
+    sync_fields.seq_id       = sync_seq_r;
+    sync_fields.domain       = i_domain;
+    sync_fields.log_interval = sync_log_r;
+    sync_fields.clock_id     = i_clock_id;
   end
 
   always_comb begin
-    fu_tod = '0;
+    sync_req        = sync_request(sync_fields);
+    sync_req.egress = sync_egress;
+  end
+
+  always_comb begin
+    fu_tod  = '0;
+    fu_sent = '0;
     for (int p = 0; p < NUM_EGRESS; p++) begin
-      fu_tod = fu_tod | (fu_pick[p] ? fu_tod_r[p] : '0);
+      fu_tod  = fu_tod | (fu_pick[p] ? fu_tod_r[p] : '0);
+      fu_sent = fu_sent | (fu_pick[p] ? sent_r[p] : '0);
     end
-    fu_req          = sync_sent_r;
+    fu_req          = sync_request(fu_sent);
     fu_req.kind     = GEN_FOLLOW_UP;
     fu_req.egress   = fu_pick;
     fu_req.cf       = CF_W'(fu_tod.subns);
@@ -279,8 +307,7 @@ module bnt_bmca_master
     if (load_fu) begin
       req_r <= fu_req;
     end else if (load_sync) begin
-      req_r       <= sync_req;
-      sync_sent_r <= sync_req;
+      req_r <= sync_req;
     end else if (load_announce) begin
       req_r <= announce_req;
     end
@@ -315,15 +342,54 @@ module bnt_bmca_master
   ))
   else $error("BMCA request changed or left before it was taken");
 
+  // Shadows of the last own Sync taken for each port
+  gen_req_t [NUM_EGRESS-1:0] got_r;
+  ptp_ctx_t [NUM_EGRESS-1:0] got_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      if (sync_accept && req_r.egress[p]) begin
+        got_r[p]     <= req_r;
+        got_ctx_r[p] <= i_gen_ctx;
+      end
+    end
+  end
+
   a_one_sync :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_gen_valid && o_gen_req.kind == GEN_SYNC |-> wait_r == '0 && fu_pending_r == '0)
-  else $error("own Sync requested while the previous one still waits");
+    o_gen_valid && o_gen_req.kind == GEN_SYNC |-> (o_gen_req.egress & owe) == '0)
+  else $error("own Sync requested for a port that still owes");
 
-  a_wait_egress :
+  a_sync_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wait_r & ~sync_sent_r.egress) == '0 && (fu_pending_r & ~sync_sent_r.egress) == '0)
-  else $error("report or Follow_Up owed by a port the own Sync did not go to");
+    sync_due_r && !req_valid_r && fu_pending_r == '0 && (i_master & ~owe) != '0 |-> load_sync)
+  else $error("due own Sync held back while a MASTER port owes nothing");
+
+  a_owe_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wait_r & fu_pending_r) == '0)
+  else $error("port owes a report and a Follow_Up at once");
+
+  for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_port_check
+    a_wait_egress :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        wait_r[p]
+    ) |-> $past(
+        sync_accept && req_r.egress[p]
+    ))
+    else $error("port %0d owes a report of a Sync that did not go to it", p);
+
+    a_owed_context :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[p] |-> ctx_r[p] == got_ctx_r[p])
+    else $error("port %0d waits on a context other than that of its Sync", p);
+
+    a_fu_fields :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_gen_valid && o_gen_req.kind == GEN_FOLLOW_UP && o_gen_req.egress[p]
+      |-> o_gen_req.seq_id == got_r[p].seq_id && o_gen_req.domain == got_r[p].domain
+          && o_gen_req.log_interval == got_r[p].log_interval
+          && o_gen_req.src_port_id == got_r[p].src_port_id)
+    else $error("own Follow_Up to port %0d with fields of another Sync", p);
+  end
 
   a_egress_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gen_valid |-> o_gen_req.egress != '0)

@@ -52,6 +52,14 @@ package bnt_bmca_pkg;
     logic same_sender;
   } fm_cmp_t;
 
+  // Fields of an own Sync that its Follow_Up repeats
+  typedef struct packed {
+    logic [SEQ_W-1:0]      seq_id;
+    logic [7:0]            domain;
+    logic [7:0]            log_interval;
+    logic [CLOCK_ID_W-1:0] clock_id;
+  } sync_fields_t;
+
   // Dataset sent in own Announce messages
   typedef struct packed {
     announce_t               ann;
