@@ -2135,14 +2135,13 @@ Selection
 
 Messages as master
   While at least one port is MASTER, a Sync is due every SYNC_INTERVAL
-  microseconds and an Announce every ANNOUNCE_INTERVAL microseconds. Each
-  goes to the set of ports in MASTER state when it is requested. The
-  timers count down and run whatever the port states. A write that changes
-  an interval restarts its timer, so the first message of the new interval
-  is due one new interval after the write, and an interval of 0 stops the
-  messages of its kind. The requests
-  share one request register to the generator, and a Follow_Up goes first,
-  then a Sync, then an Announce.
+  microseconds and an Announce every ANNOUNCE_INTERVAL microseconds. An
+  Announce goes to the set of ports in MASTER state when it is requested.
+  The timers count down and run whatever the port states. A write that
+  changes an interval restarts its timer, so the first message of the new
+  interval is due one new interval after the write, and an interval of 0
+  stops the messages of its kind. The requests share one request register to
+  the generator, and a Follow_Up goes first, then a Sync, then an Announce.
 
   Every own message carries sourcePortIdentity {CLOCK_ID, 1}, one identity
   for the whole node, and domainNumber PTP_CTRL.DOMAIN. Sync and Announce
@@ -2181,10 +2180,13 @@ Messages as master
   Each egress port of an own Sync owes an egress report on the Sync's
   context. A report with two_step set makes that port owed a Follow_Up. When
   the context is freed, the ports still owing a report stop waiting, since
-  their copies were dropped. The next Sync is requested only when the
-  previous one owes no report and no Follow_Up, so it waits past its
-  interval if needed. SYNC_SENT and ANNOUNCE_SENT count the requests taken
-  by the generator, one per message whatever the number of ports.
+  their copies were dropped. A Sync goes to the ports in MASTER state when
+  it is requested, less those that still owe a report or a Follow_Up of an
+  earlier Sync. It waits past its interval only while every MASTER port
+  owes. A port whose copy cannot leave, such as an interlink held by the
+  switch, therefore misses Syncs without delaying those of the other ports.
+  SYNC_SENT and ANNOUNCE_SENT count the requests taken by the generator, one
+  per message whatever the number of ports.
 
 Frame generator
 ---------------
