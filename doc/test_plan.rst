@@ -1587,6 +1587,19 @@ Node
        must be delivered and forwarded as the model predicts, with an
        ingress time error within the ring port limits for ``m_tuser_t``
        (specification, Ingress timestamp error)
+   * - ``runt_flood``
+     - tb_node
+     - A and B at 1 Gb/s in DANH for 80 us, each with back-to-back bursts
+       of one preamble byte, the SFD and 1, 2 or 4 bytes, with ``rx_dv``
+       low for exactly four byte times between them, no good frame among
+       them and a random start of 1 to 8 byte times on each port. Eight
+       good HSR-tagged frames of 60 to 200 bytes follow on each port. The
+       flood runs again for 80 us at 100 Mb/s. No assertion may fire,
+       RX_RUNT must equal the number of bursts sent on each port,
+       RX_TS_MISMATCH must stay 0, the counters must match the model, and
+       the good frames must be delivered and forwarded as the model
+       predicts, with an ingress time error within the ring port limits
+       for ``m_tuser_t`` (specification, Ingress timestamp error)
    * - ``cut_underrun``
      - tb_node
      - the receive clock of A paused in mid-frame for a swept time at each

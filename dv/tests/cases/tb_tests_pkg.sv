@@ -95,6 +95,7 @@ package tb_tests_pkg;
   `include "test_rx_er_preamble.svh"
   `include "test_mode_status_poll.svh"
   `include "test_sfd_min_gap.svh"
+  `include "test_runt_flood.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -493,6 +494,10 @@ package tb_tests_pkg;
       end
       "sfd_min_gap": begin
         test_sfd_min_gap test = new();
+        return test;
+      end
+      "runt_flood": begin
+        test_runt_flood test = new();
         return test;
       end
       default: return null;
