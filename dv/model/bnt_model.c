@@ -934,6 +934,7 @@ static void own_refresh(expect_t *item) {
 #define PTP_LEVEL 8
 #define PTP_SHARE_FRAMES 32
 #define PTP_SHARE_CELLS 32
+#define PTP_CTX_COPIES 8  // copies that carry a context entry, per egress port
 #define PRIO7_RESERVE_CELLS 16
 // Cells that the buffer lets frames other than PTP messages and the node's supervision frames
 // keep, each frame counted once. Frames read but not yet back on the free list still count in
@@ -985,12 +986,53 @@ static unsigned keep_limit(int level) {
   return level < 7 ? KEEP_CELLS - PRIO7_RESERVE_CELLS : KEEP_CELLS;
 }
 
+static int ctx_limited[BNT_MODEL_PORTS];  // copies that the context count made lossy or refused
+
+static unsigned ptp_value(unsigned addr) {
+  for (int i = 0; i < PTP_REGS; i++)
+    if (ptp_regs[i].addr == addr) return ptp_values[i];
+  return 0;
+}
+
+// Every copy of an event message carries its frame's context entry
+static int carries_context(int queue, int cls) {
+  return (queue & 15) == PTP_LEVEL && cls == BNT_CLS_PTP_EVENT;
+}
+
+static unsigned context_copies(int port) {
+  const expect_list_t *list = &expects[port];
+  unsigned count = 0;
+  for (int i = 0; i < list->count; i++)
+    count += !list->items[i].refused && carries_context(list->items[i].queue, list->items[i].cls);
+  return count;
+}
+
+// Event messages of the generator that may wait in a port's PTP queue without a prediction
+// here: own Syncs while the port may be MASTER, and on A and B an own Pdelay_Req and the
+// Pdelay responses still owed. An own Sync goes to no port that still owes the report of an
+// earlier one. A port that stops sending can still hold two: one whose report came as it
+// started (on C at its first presentation) and whose read has not ended, and one behind it.
+#define OWN_SYNC_COPIES 2
+
+static unsigned own_event_copies(int port) {
+  unsigned bmca = ptp_value(BNT_BMCA_CTRL);
+  unsigned count = 0;
+  if ((bmca & BNT_BMCA_CTRL_PORT_EN(port)) && !(bmca & BNT_BMCA_CTRL_SLAVE_ONLY) &&
+      ptp_value(BNT_SYNC_INTERVAL) != 0)
+    count += OWN_SYNC_COPIES;
+  if (port < 2) count += (unsigned)bnt_model_ptp_events_owed(port);
+  return count;
+}
+
 // PTP copies are admitted against their own share and are not counted in QUEUE_FRAME_LIMIT,
 // PORT_CELL_LIMIT or the kept cells. The limits count a queue by transit or local and priority,
 // whatever the ingress. The node's own supervision copies have a share of their own and are not
 // in these lists. Generated PTP messages are not in them either, so the share is counted short by
-// those still queued.
-static int port_may_refuse(int port, int len, int queue) {
+// those still queued. A copy that carries a context is refused while its port counts
+// PTP_CTX_COPIES such copies from their reservation until their read ends. The model keeps each
+// until it has left, so its count is never below the node's, except for the generator's event
+// messages, which are allowed for.
+static int port_may_refuse(int port, int len, int queue, int context) {
   const expect_list_t *list = &expects[port];
   unsigned cells = (unsigned)(len + 10 + CELL_BYTES - 1) / CELL_BYTES;
   unsigned frames = 0;
@@ -1003,6 +1045,10 @@ static int port_may_refuse(int port, int len, int queue) {
     if ((item_level == PTP_LEVEL) != ptp) continue;
     cells += (unsigned)(item->len + 10 + CELL_BYTES - 1) / CELL_BYTES;
     if (ptp || (((item->queue >> 4) & 1) == transit && item_level == level)) frames++;
+  }
+  if (ptp && context && context_copies(port) + own_event_copies(port) >= PTP_CTX_COPIES) {
+    ctx_limited[port]++;
+    return 1;
   }
   if (ptp) return frames >= PTP_SHARE_FRAMES || cells > PTP_SHARE_CELLS;
 
@@ -1093,7 +1139,13 @@ static void port_tally(int port, int ptp, int queue, unsigned *lo, unsigned *hi,
   }
 }
 
-static int held_port_verdict(int port, int queue) {
+// Copies with a context that a held ring port holds beyond its count: its cut-through copy,
+// one its MAC started before the hold, one past the patch stage that owes its report and one
+// ahead of it, each read to its end. The interlink's transmit path may hold more, so a context
+// copy to C is never taken as refused.
+#define HELD_READ_CONTEXTS 4
+
+static int held_port_verdict(int port, int queue, int context) {
   int level = queue & 15;
   int ptp = level == PTP_LEVEL;
   unsigned lo;
@@ -1117,6 +1169,14 @@ static int held_port_verdict(int port, int queue) {
   }
   int refused = lo + own > cell_limit || frames_lo >= frame_limit;
   int open = hi + own > cell_limit || frames_hi >= frame_limit;
+  if (ptp && context) {
+    unsigned contexts = context_copies(port);
+    unsigned least = port < 2 && contexts > HELD_READ_CONTEXTS ? contexts - HELD_READ_CONTEXTS : 0;
+    unsigned most = contexts + own_event_copies(port);
+    if (most >= PTP_CTX_COPIES && !refused) ctx_limited[port]++;
+    refused |= least >= PTP_CTX_COPIES;
+    open |= most >= PTP_CTX_COPIES;
+  }
   if (!ptp && all_stopped()) {
     // No frame is freed, so the kept cells are exact
     int kept;
@@ -1137,13 +1197,18 @@ void bnt_model_stop_egress(int port, int stop) {
 
 int bnt_model_undecided(void) { return undecided; }
 
+int bnt_model_ctx_limited(int port) {
+  return port >= 0 && port < BNT_MODEL_PORTS ? ctx_limited[port] : 0;
+}
+
 static void expect_push(int port, const uint8_t *bytes, int len, int bad, int in_port, int cls,
                         int ingress, int transit, unsigned prio, int optional, int lossy) {
   expect_list_t *list = &expects[port];
   int queue = queue_of(ingress, transit, cls, prio);
+  int context = carries_context(queue, cls);
   int refused = 0;
   if (stopped[port] && !lossy) {
-    int verdict = held_port_verdict(port, queue);
+    int verdict = held_port_verdict(port, queue, context);
     if (verdict == VERDICT_REFUSED) {
       refused = 1;
       lossy = 1;
@@ -1152,7 +1217,7 @@ static void expect_push(int port, const uint8_t *bytes, int len, int bad, int in
       undecided++;
       lossy = 1;
     }
-  } else if (!lossy && port_may_refuse(port, len, queue)) {
+  } else if (!lossy && port_may_refuse(port, len, queue, context)) {
     if (verbose) printf("bnt_model: port %d may be full, copy of %d bytes may be dropped\n", port, len);
     lossy = 1;
   }
@@ -1780,6 +1845,7 @@ void bnt_model_init(int level) {
   for (int port = 0; port < BNT_MODEL_PORTS; port++) {
     expects[port].count = 0;
     pending_count[port] = 0;
+    ctx_limited[port] = 0;
   }
   link_up[0] = link_up[1] = 0;
   tx_reset[0] = tx_reset[1] = 0;

@@ -67,6 +67,7 @@ int bnt_model_lre_held(void);
 int bnt_model_mode_value(void);
 void bnt_model_stop_egress(int port, int stop);
 int bnt_model_undecided(void);
+int bnt_model_ctx_limited(int port);
 
 #ifdef __cplusplus
 }

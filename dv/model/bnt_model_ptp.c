@@ -33,6 +33,7 @@
 #define MSG_PDELAY_RESP 0x3
 #define MSG_FOLLOW_UP 0x8
 #define MSG_PDELAY_RESP_FU 0xA
+#define MSG_ANNOUNCE 0xB
 
 #define FLAG_TWO_STEP 0x0200u
 #define PTP_MCAST 0x011B19000000ull
@@ -149,6 +150,7 @@ typedef struct {
   long long since_ps;
   int optional;     // may or may not come
   int cut;          // Follow_Up of a Sync cut short: contents not predicted
+  int own;          // Follow_Up of an own Sync: timestamp and cf hold its egress time of day
   int tx_reset;     // a transmit reset of its port may have dropped it
   int reset_open;   // a Pdelay response that a transmit reset may have dropped
 } expect_t;
@@ -214,6 +216,8 @@ static int gen_open;                // other generated frames a transmit reset m
 static int resp_open[RING_PORTS];   // Pdelay_Resp messages among them
 static int req_open[RING_PORTS];    // Pdelay_Req messages among them
 static int sample_open[RING_PORTS]; // Pdelay samples a step fell too near to call
+static long long released_ps[PORTS]; // the test last let a held egress port send again
+static int master_seen;             // own Sync or Announce seen: GEN_FRAMES is not predicted
 
 /* HELPERS */
 static void report(const char *format, ...) {
@@ -444,6 +448,7 @@ static void checker_clear(void) {
   memset(resp_open, 0, sizeof resp_open);
   memset(req_open, 0, sizeof req_open);
   memset(sample_open, 0, sizeof sample_open);
+  memset(released_ps, 0, sizeof released_ps);
 }
 
 void bnt_model_ptp_reset(void) {
@@ -451,6 +456,7 @@ void bnt_model_ptp_reset(void) {
   memset(held, 0, sizeof held);
   memset(counters, 0, sizeof counters);
   checker_clear();
+  master_seen = 0;
   step_count = 0;
   segment_count = 1;
   segments[0].time_ps = 0;
@@ -551,7 +557,8 @@ int bnt_model_ptp_ingress(int port, const uint8_t *bytes, int len, int good, lon
 }
 
 // Frames the node generates itself: the residence checker checks them at the pins. A Follow_Up
-// goes to one port only and is claimed as BNT_MODEL_CLAIM_ONE_PORT.
+// goes to one port only and is claimed as BNT_MODEL_CLAIM_ONE_PORT. The port sets of the own
+// Syncs and Announces are not predicted here.
 int bnt_model_ptp_claim(int port, const uint8_t *bytes, int len) {
   view_t view;
   (void)port;
@@ -559,7 +566,16 @@ int bnt_model_ptp_claim(int port, const uint8_t *bytes, int len) {
   if (view.off < 0 || view.sa != regs.own_mac) return 0;
   if (view.msg == MSG_FOLLOW_UP) return BNT_MODEL_CLAIM_ONE_PORT;
   return view.msg == MSG_PDELAY_REQ || view.msg == MSG_PDELAY_RESP ||
-         view.msg == MSG_PDELAY_RESP_FU;
+         view.msg == MSG_PDELAY_RESP_FU || view.msg == MSG_SYNC || view.msg == MSG_ANNOUNCE;
+}
+
+// Own event messages that may still wait for a ring port: the Pdelay responses due there and,
+// while the requester runs, its Pdelay_Req
+int bnt_model_ptp_events_owed(int port) {
+  int count = port < RING_PORTS && (regs.pdelay_en[port] || regs.pdelay_late[port]);
+  for (int i = 0; i < EXPECT_MAX; i++)
+    count += expects[i].used && expects[i].port == port && expects[i].kind == EXP_PDELAY_RESP;
+  return count;
 }
 
 int bnt_model_ptp_event_offset(const uint8_t *bytes, int len) {
@@ -645,6 +661,12 @@ void bnt_ptp_now(long long time_ps) {
 }
 
 const char *bnt_ptp_message(void) { return message; }
+
+// A copy that waited on a held egress port is due from the release on
+void bnt_ptp_released(int port, long long time_ps) {
+  bnt_ptp_now(time_ps);
+  if (port >= 0 && port < PORTS) released_ps[port] = time_ps;
+}
 
 static record_t *record_find(int port, const view_t *view, int egress, int ptp_key) {
   record_t *found = NULL;
@@ -914,6 +936,7 @@ static int check_window(const record_t *record, const record_t *release, int egr
   long long slowest = byte_ps(egress) > byte_ps(in_port) ? byte_ps(egress) : byte_ps(in_port);
   long long scale = slowest > 8000 ? slowest / 8000 : 1;
   long long start = ready > last_end[egress] ? ready : last_end[egress];
+  if (start < released_ps[egress]) start = released_ps[egress];
   long long latest = start + WINDOW_1G_PS * scale;
   window_count++;
   if (out_ps < record->end_ps) cut_count++;
@@ -1050,13 +1073,15 @@ static int check_forwarded(int port, const view_t *view, long long out_ps, int i
 
 static int check_local_frame(int port, const uint8_t *bytes, int len, const view_t *view) {
   int errors = 0;
-  uint64_t da = view->msg == MSG_FOLLOW_UP ? PTP_MCAST : PDELAY_MCAST;
+  int link_local = view->msg == MSG_PDELAY_REQ || view->msg == MSG_PDELAY_RESP ||
+                   view->msg == MSG_PDELAY_RESP_FU;
+  uint64_t da = link_local ? PDELAY_MCAST : PTP_MCAST;
   if (view->da != da) {
     report("own PTP message type %d on %s has DA %012llx", view->msg, port_name(port),
            (unsigned long long)view->da);
     errors++;
   }
-  if (view->msg != MSG_FOLLOW_UP || port == PORT_C || regs.mode == 1) {
+  if (link_local || port == PORT_C || regs.mode == 1) {
     if (view->hsr) {
       report("own PTP message type %d on %s carries an HSR tag", view->msg, port_name(port));
       errors++;
@@ -1064,15 +1089,16 @@ static int check_local_frame(int port, const uint8_t *bytes, int len, const view
   } else {
     unsigned lsdu = (unsigned)(len - 14 - (view->vlan ? 4 : 0));
     if (!view->hsr || view->hsr_lsdu != lsdu) {
-      report("own Follow_Up on %s: HSR tag %d LSDU %u, expected a tag with LSDU %u",
-             port_name(port), view->hsr, view->hsr_lsdu, lsdu);
+      report("own PTP message type %d on %s: HSR tag %d LSDU %u, expected a tag with LSDU %u",
+             view->msg, port_name(port), view->hsr, view->hsr_lsdu, lsdu);
       errors++;
     }
   }
-  if (view->msg == MSG_FOLLOW_UP && port < RING_PORTS && regs.mode == 1) {
+  if (!link_local && port < RING_PORTS && regs.mode == 1) {
     unsigned lan = port == 0 ? 0xA : 0xB;
     if (len < 66 || get16(bytes, len - 2) != ETYPE_PRP_SUP || (bytes[len - 4] >> 4) != lan) {
-      report("own Follow_Up on %s lacks its RCT of LAN %X", port_name(port), lan);
+      report("own PTP message type %d on %s lacks its RCT of LAN %X", view->msg, port_name(port),
+             lan);
       errors++;
     }
   }
@@ -1118,10 +1144,41 @@ static int check_pdelay_bytes(int port, const uint8_t *bytes, int len, int msg, 
   return 0;
 }
 
+// Own Sync or Announce of the BMCA. The test checks on which ports and how often they leave. A
+// Sync to a two-step port owes that port a Follow_Up with its own key.
+static int check_master_message(int port, const view_t *view) {
+  uint8_t own[10];
+  own_port_identity(0, own);
+  master_seen = 1;
+  if (memcmp(view->src, own, 10) != 0 || view->domain != regs.domain) {
+    report("own PTP message type %d seq %u on %s: wrong sourcePortIdentity or domain %d",
+           view->msg, view->seq, port_name(port), view->domain);
+    return 1;
+  }
+  if (view->msg != MSG_SYNC) return 0;
+  if (((view->flags & FLAG_TWO_STEP) != 0) != regs.two_step[port]) {
+    report("own Sync seq %u left %s with twoStepFlag %d", view->seq, port_name(port),
+           (view->flags & FLAG_TWO_STEP) != 0);
+    return 1;
+  }
+  if (!regs.two_step[port]) return 0;
+  expect_t *item = expect_add(EXP_FOLLOW_UP, port);
+  if (item) {
+    item->own = 1;
+    item->in_port = port;
+    item->domain = view->domain;
+    memcpy(item->src, view->src, 10);
+    item->seq = view->seq;
+  }
+  return 0;
+}
+
 static int check_generated(int port, const uint8_t *bytes, int len, const view_t *view,
                            long long out_ps) {
   int errors = check_local_frame(port, bytes, len, view);
   uint8_t own[10];
+  if (view->msg == MSG_SYNC || view->msg == MSG_ANNOUNCE)
+    return errors + check_master_message(port, view);
   own_port_identity(port < RING_PORTS ? port : 0, own);
   counters[CNT_GEN_FRAMES]++;
 
@@ -1188,7 +1245,7 @@ static int check_generated(int port, const uint8_t *bytes, int len, const view_t
     if (kind == EXP_PDELAY_RESP) resp_open[port]--;
   }
 
-  if (kind == EXP_FOLLOW_UP && item->cut) return errors;
+  if (kind == EXP_FOLLOW_UP && (item->cut || item->own)) return errors;
   if (kind == EXP_FOLLOW_UP) {
     fu_count++;
     if (memcmp(view->ts, item->ts, 10) != 0) {
@@ -1343,6 +1400,8 @@ long long bnt_ptp_counter(int k) {
   pdelay_expire(now_ps);
   if (k == CNT_REPORT_CANCEL) return -1;
   if (k < 0 || k >= PTP_COUNTERS) return -1;
+  // An own Sync or Announce is one generated frame whatever the number of ports it leaves
+  if (k == CNT_GEN_FRAMES && master_seen) return -1;
   uint32_t extra;
   if (k == CNT_GEN_FRAMES) return counters[k] + fu_lost + bnt_model_sup_generated(&extra);
   return counters[k];

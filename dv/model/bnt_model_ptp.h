@@ -21,6 +21,7 @@ int bnt_model_ptp_fu_open(void);
 void bnt_model_ptp_fu_lost(int count);
 int bnt_model_ptp_two_step(int port);
 int bnt_model_ptp_held_frames(void);
+int bnt_model_ptp_events_owed(int port);
 
 // Provided by the main model: runs the forwarding rules for a released two-step Sync
 void bnt_model_release(int port, const uint8_t *bytes, int len, long long time_ps, int flags);
@@ -29,6 +30,7 @@ void bnt_model_release(int port, const uint8_t *bytes, int len, long long time_p
 void bnt_ptp_byte_clear(void);
 void bnt_ptp_byte_push(int value);
 void bnt_ptp_now(long long time_ps);
+void bnt_ptp_released(int port, long long time_ps);
 int bnt_ptp_ingress(int port, long long sfd_ps, long long end_ps, int good, long long tod_sec,
                     int tod_ns, int tod_frac, long long tod_offset_ps);
 int bnt_ptp_egress(int port, long long sfd_ps, long long end_ps, int good, int in_port,

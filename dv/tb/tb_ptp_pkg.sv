@@ -11,6 +11,11 @@ package tb_ptp_pkg;
   import "DPI-C" function void bnt_ptp_byte_clear();
   import "DPI-C" function void bnt_ptp_byte_push(input int value);
   import "DPI-C" function void bnt_ptp_now(input longint time_ps);
+  import "DPI-C" function void bnt_ptp_released(
+    input int port,
+    input longint time_ps
+  );
+  import "DPI-C" function int bnt_model_ctx_limited(input int port);
   import "DPI-C" function int bnt_ptp_ingress(
     input int port,
     input longint sfd_ps,
