@@ -92,6 +92,7 @@ package tb_tests_pkg;
   `include "test_sup_held.svh"
   `include "test_interlink_beats.svh"
   `include "test_rct_pad.svh"
+  `include "test_held_egress.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -478,6 +479,14 @@ package tb_tests_pkg;
       end
       "interlink_beats": begin
         test_interlink_beats test = new();
+        return test;
+      end
+      "held_interlink": begin
+        test_held_egress test = new(PORT_C);
+        return test;
+      end
+      "held_ring_egress": begin
+        test_held_egress test = new(PORT_B);
         return test;
       end
       default: return null;
