@@ -2052,6 +2052,19 @@ six port pairs at 1000 or 100 Mb/s, or leaves the target.
        than the context table holds. The reference model does not predict
        CTX_FULL, so the test checks that CTX_FULL counts and that every
        Delay_Req either left on A and on B or counted CTX_FULL once
+   * - ``held_interlink``, ``held_ring_egress``
+     - tb_node
+     - MASTER on A, B and C with Syncs every 8 us, then one egress port
+       held: C by ``tready`` low (with C_EN cleared for 48 us and set
+       again) or B by its stopped transmit clock. Then 45 one-step Syncs of
+       another clock arrive on A. While the port is still held, the other
+       MASTER ports must have had an own Sync in every interval (counted
+       per step, one more or less for the timer phase, and no gap over
+       10 us), all 45 Syncs must have left the port that is not held with
+       their correction, CTX_FULL must read 0 and only the held port may
+       count TX_TAIL_DROP. Released, the held port sends what it kept, and
+       its TX_TAIL_DROP must match the model, which leaves open every copy
+       that its context count may refuse
    * - ``pdelay_basic`` (planned)
      - tb_ring
      - link delay per port, filter, value held while responses are missing
