@@ -96,6 +96,7 @@ package tb_tests_pkg;
   `include "test_mode_status_poll.svh"
   `include "test_sfd_min_gap.svh"
   `include "test_runt_flood.svh"
+  `include "test_held_egress.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -498,6 +499,14 @@ package tb_tests_pkg;
       end
       "runt_flood": begin
         test_runt_flood test = new();
+        return test;
+      end
+      "held_interlink": begin
+        test_held_egress test = new(PORT_C);
+        return test;
+      end
+      "held_ring_egress": begin
+        test_held_egress test = new(PORT_B);
         return test;
       end
       default: return null;
