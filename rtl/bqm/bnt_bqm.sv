@@ -40,6 +40,7 @@ module bnt_bqm
 
   localparam int LIMIT_W = QLIM_W + 1;
   localparam int DROP_W = 3;
+  localparam int RELEASE_W = 2;  // a cancel and a read end in one cycle
 
   // ---------------------------------------------------------------------------
   // DECLARATIONS
@@ -80,6 +81,7 @@ module bnt_bqm
   logic [NUM_EGRESS-1:0][NCELL_W-1:0] cells_ret_count;
   logic [NUM_EGRESS-1:0] cells_ret_ptp;
   logic [NUM_EGRESS-1:0] cells_ret_sup;
+  logic [NUM_EGRESS-1:0] cells_ret_ctx;
   /* verilator lint_off UNUSEDSIGNAL */  // rounds are paced by the ring ports only
   logic [NUM_EGRESS-1:0] sup_done;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -96,6 +98,7 @@ module bnt_bqm
   logic [NUM_EGRESS-1:0][NUM_QUEUES-1:0][QLIM_W-1:0] qframes_r;
   logic [NUM_EGRESS-1:0][QLIM_W-1:0] pcells_r;  // PORT_CELL_LIMIT, PTP copies not included
   logic [NUM_EGRESS-1:0][QLIM_W-1:0] ptp_cells_r;  // cells of frames held by the PTP share
+  logic [NUM_EGRESS-1:0][CTX_COPY_W-1:0] ctx_copies_r;  // PTP copies with a context entry
   logic [NUM_RING-1:0][QLIM_W-1:0] sup_held_r;  // copies of own supervision frames
   logic [NUM_EGRESS-1:0][QLIM_W-1:0] pframes_r;
   logic [NUM_EGRESS-1:0][DROP_W-1:0] drop_pend_r;
@@ -105,6 +108,7 @@ module bnt_bqm
   logic [QUEUE_W-1:0] charge_queue_r;
   logic [NCELL_W-1:0] charge_cells_r;
   logic charge_ptp_r;
+  logic charge_ctx_r;
   logic charge_sup_r;
   handle_t charge_handle_r;
   logic [NCELL_W-1:0] charge_frame_cells_r;
@@ -113,6 +117,9 @@ module bnt_bqm
   logic [NUM_EGRESS-1:0][NUM_QUEUES-1:0][QLIM_W-1:0] qframes;  // counts with the charge
   logic [NUM_EGRESS-1:0][QLIM_W-1:0] pcells;
   logic [NUM_EGRESS-1:0][QLIM_W-1:0] ptp_cells;
+  logic [NUM_EGRESS-1:0][CTX_COPY_W-1:0] ctx_copies;
+  logic [NUM_EGRESS-1:0] ctx_room;
+  logic [NUM_EGRESS-1:0][RELEASE_W-1:0] ctx_release;
   logic [NUM_RING-1:0][QLIM_W-1:0] sup_held;
   logic [NUM_EGRESS-1:0][QLIM_W-1:0] pframes;
   logic [NUM_EGRESS-1:0][NUM_QUEUES-1:0] queue_room;
@@ -128,6 +135,7 @@ module bnt_bqm
   logic [NCELL_W-1:0] rsv_frame_cells;
   logic rsv_top;  // priority 7, may use the reserve
   logic rsv_ptp;  // PTP queue and share
+  logic rsv_ctx;  // counted in PTP_CTX_COPIES
   logic rsv_sup;  // supervision queue and share
   logic rsv_keep;  // subject to the kept cells
   logic rsv_kept_hit;
@@ -143,6 +151,7 @@ module bnt_bqm
   logic [QUEUE_W-1:0] open_queue;
   logic [NCELL_W-1:0] open_cells;
   logic open_ptp;
+  logic open_ctx;
   logic open_sup;
   logic commit_drop;
   logic give_back;
@@ -251,6 +260,7 @@ module bnt_bqm
         .o_cells_ret_count(cells_ret_count[p]),
         .o_cells_ret_ptp  (cells_ret_ptp[p]),
         .o_cells_ret_sup  (cells_ret_sup[p]),
+        .o_cells_ret_ctx  (cells_ret_ctx[p]),
         .o_sup_done       (sup_done[p]),
         .o_flush_drop     (flush_drop[p]),
         .o_busy           (busy[p]),
@@ -264,12 +274,14 @@ module bnt_bqm
   // ---------------------------------------------------------------------------
   // RESERVATION
   // ---------------------------------------------------------------------------
-  // A PTP copy is decided by its share alone, and so is a supervision copy. Any other
+  // A PTP copy is decided by its share alone, and so is a supervision copy. A PTP copy
+  // with a context entry also needs room under PTP_CTX_COPIES. Any other
   // store-and-forward copy needs room under its port limits and, unless its frame is
   // kept already, under the kept cells. The kept and PTP share lookups by handle see the
   // charge of the previous cycle through the compare with the charge register.
   always_comb begin
     rsv_ptp   = is_ptp(i_rsv_req.desc.cls);
+    rsv_ctx   = is_ctx_copy(i_rsv_req.desc.cls, i_rsv_req.desc.ctx_valid, i_rsv_req.desc.cut);
     rsv_sup   = is_sup_copy(i_rsv_req.desc.cls, i_rsv_req.desc.in_port, i_rsv_req.port);
     rsv_keep  = !rsv_ptp && !rsv_sup && !i_rsv_req.desc.cut;
     rsv_queue = queue_of(i_rsv_req.desc.cls, rsv_sup, i_rsv_req.prio, i_rsv_req.transit);
@@ -302,7 +314,7 @@ module bnt_bqm
             || (charge_valid_r && charge_ptp_new_r && (charge_port_r == port_e'(p))
                 && (charge_handle_r == i_rsv_req.desc.handle));
         rsv_ptp_room = !i_egress_flush[p] && (ptp_frames[p] < QLIM_W'(PTP_QUEUE_FRAMES))
-            && (rsv_ptp_hit || (!ptp_room[p][QLIM_W]
+            && (!rsv_ctx || ctx_room[p]) && (rsv_ptp_hit || (!ptp_room[p][QLIM_W]
                 && (QLIM_W'(rsv_frame_cells) <= ptp_room[p][QLIM_W-1:0])));
       end
     end
@@ -324,6 +336,8 @@ module bnt_bqm
 
     open_entry  = rsv_mem_r[rsv_cptr_r[RSV_PTR_W-1:0]];
     open_ptp    = is_ptp(open_entry.req.desc.cls);
+    open_ctx    = is_ctx_copy(open_entry.req.desc.cls, open_entry.req.desc.ctx_valid,
+                              open_entry.req.desc.cut);
     open_sup    = is_sup_copy(open_entry.req.desc.cls, open_entry.req.desc.in_port,
                               open_entry.req.port);
     open_queue  = queue_of(open_entry.req.desc.cls, open_sup, open_entry.req.prio,
@@ -408,6 +422,7 @@ module bnt_bqm
       charge_queue_r <= '0;
       charge_cells_r <= '0;
       charge_ptp_r   <= 1'b0;
+      charge_ctx_r   <= 1'b0;
       charge_sup_r   <= 1'b0;
       charge_handle_r <= '0;
       charge_frame_cells_r <= '0;
@@ -419,6 +434,7 @@ module bnt_bqm
       charge_queue_r <= rsv_queue;
       charge_cells_r <= rsv_cells;
       charge_ptp_r   <= rsv_ptp;
+      charge_ctx_r   <= rsv_ctx;
       charge_sup_r   <= rsv_sup;
       charge_handle_r <= i_rsv_req.desc.handle;
       charge_frame_cells_r <= rsv_frame_cells;
@@ -450,6 +466,8 @@ module bnt_bqm
       ptp_cells[p] = ptp_cells_r[p]
           + ((charge && charge_ptp_new_r) ? QLIM_W'(charge_frame_cells_r) : '0);
       pframes[p]   = pframes_r[p] + QLIM_W'(charge);
+      ctx_copies[p] = ctx_copies_r[p] + CTX_COPY_W'(charge && charge_ctx_r);
+      ctx_room[p]  = ctx_copies[p] < CTX_COPY_W'(PTP_CTX_COPIES);
       for (int q = 0; q < NUM_QUEUES; q++) begin
         qframes[p][q] = qframes_r[p][q] + QLIM_W'(charge && (charge_queue_r == QUEUE_W'(q)));
         queue_room[p][q] = qframes[p][q] < i_cfg.queue_frame_limit;
@@ -575,6 +593,29 @@ module bnt_bqm
   always_comb begin
     for (int p = 0; p < NUM_EGRESS; p++) begin
       o_egress_idle[p] = (pframes[p] == '0) && !busy[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CONTEXT COPIES
+  // ---------------------------------------------------------------------------
+  // Store-and-forward PTP copies with a context entry, per port, from the charge of their
+  // reservation to the end of their read, a cancel or a flush. Each keeps its frame and
+  // so its entry, which bounds what a port that stops sending can hold.
+  always_comb begin
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      ctx_release[p] = RELEASE_W'(give_back && open_ctx && (open_entry.req.port == port_e'(p)))
+          + RELEASE_W'(cells_ret[p] && cells_ret_ctx[p]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_copies_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_EGRESS; p++) begin
+        ctx_copies_r[p] <= ctx_copies[p] - CTX_COPY_W'(ctx_release[p]);
+      end
     end
   end
 
@@ -759,6 +800,16 @@ module bnt_bqm
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       app_valid[p] |-> is_ptp(apply_entry.req.desc.cls) == is_ptp_queue(apply_queue))
     else $error("port %0d PTP queue entered by a copy of another class", p);
+
+    a_ctx_copies_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctx_copies_r[p] <= CTX_COPY_W'(PTP_CTX_COPIES))
+    else $error("port %0d holds more than %0d PTP copies with a context", p, PTP_CTX_COPIES);
+
+    a_ctx_copies_floor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctx_release[p] != '0 |-> ctx_copies[p] >= CTX_COPY_W'(ctx_release[p]))
+    else $error("port %0d PTP context copy count underflow", p);
 
     a_port_frames_floor :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) deq[p] |-> pframes[p] != '0)

@@ -66,6 +66,11 @@ package bnt_bqm_pkg;
   localparam int PTP_QUEUE_FRAMES = 32;
   localparam int PTP_SHARE_CELLS = 32;
 
+  // Store-and-forward PTP copies with a context entry that one egress port may hold, so
+  // that a port that stops sending cannot keep the whole context table.
+  localparam int PTP_CTX_COPIES = 8;
+  localparam int CTX_COPY_W = 4;  // 0 to PTP_CTX_COPIES
+
   // Supervision share of a ring port: copies of one cell each
   localparam int SUP_SHARE_COPIES = 2;
   localparam int SUP_SHARE_BYTES = CELL_BYTES - 1;
@@ -143,6 +148,12 @@ package bnt_bqm_pkg;
       return QUEUE_W'(SUP_QUEUE);
     end
     return {1'b0, prio, transit};
+  endfunction
+
+  // Copy counted against PTP_CTX_COPIES of its port
+  function automatic logic is_ctx_copy(input frame_class_e cls, input logic ctx_valid,
+                                       input logic cut);
+    return is_ptp(cls) && ctx_valid && !cut;
   endfunction
 
   function automatic logic is_ptp_queue(input logic [QUEUE_W-1:0] queue);

@@ -40,6 +40,7 @@ module bnt_egress_queue
     output logic       [    NCELL_W-1:0]               o_cells_ret_count,
     output logic                                       o_cells_ret_ptp,
     output logic                                       o_cells_ret_sup,
+    output logic                                       o_cells_ret_ctx,
     output logic                                       o_sup_done,
     output logic                                       o_flush_drop,
     output logic                                       o_busy,
@@ -473,16 +474,19 @@ module bnt_egress_queue
     o_cells_ret_count = '0;
     o_cells_ret_ptp   = 1'b0;
     o_cells_ret_sup   = 1'b0;
+    o_cells_ret_ctx   = 1'b0;
     if (finish && !desc_r.cut) begin
       o_cells_ret       = 1'b1;
       o_cells_ret_count = cells_of_len(desc_r.len);
       o_cells_ret_ptp   = is_ptp(desc_r.cls);
       o_cells_ret_sup   = is_sup_copy(desc_r.cls, desc_r.in_port, port_e'(PORT));
+      o_cells_ret_ctx   = is_ctx_copy(desc_r.cls, desc_r.ctx_valid, desc_r.cut);
     end else if (deq_wait_r && deq_drop_r && !desc_rdata.cut) begin
       o_cells_ret       = 1'b1;
       o_cells_ret_count = cells_of_len(desc_rdata.len);
       o_cells_ret_ptp   = is_ptp(desc_rdata.cls);
       o_cells_ret_sup   = is_sup_copy(desc_rdata.cls, desc_rdata.in_port, port_e'(PORT));
+      o_cells_ret_ctx   = is_ctx_copy(desc_rdata.cls, desc_rdata.ctx_valid, desc_rdata.cut);
     end
     o_sup_done = (finish && is_own_sup(desc_r.cls, desc_r.in_port)) ||
         (deq_wait_r && deq_drop_r && is_own_sup(desc_rdata.cls, desc_rdata.in_port));
