@@ -19,6 +19,7 @@ module tb_bqm;
   localparam int TRANSIT_RUN = 4;  // transit PTP copies in a row while the local half waits
   localparam int PTP_QUEUE_FRAMES = 32;
   localparam int PTP_SHARE_CELLS = 32;
+  localparam int PTP_CTX_COPIES = 8;
   localparam int SUP_SHARE_COPIES = 2;
   localparam int SUP_SHARE_BYTES = 127;
   localparam int KEEP_CELLS = 224;
@@ -631,6 +632,8 @@ module tb_bqm;
     c.desc.in_port = port_e'(f.in_port);
     c.desc.cls = frame_class_e'($urandom_range(6));
     set_class(c, c.desc.cls);
+    c.desc.ctx_valid = (c.desc.cls == CLASS_PTP_EVENT) && ($urandom_range(1) == 1);
+    c.desc.ctx = ptp_ctx_t'($urandom);
     c.desc.cut = cut;
     c.desc.len = cut ? '0 : LEN_W'(f.len);
     c.desc.edit.tag_op = tag_op_e'($urandom_range(2));
@@ -661,6 +664,29 @@ module tb_bqm;
 
   function automatic bit ptp_queue(int q);
     return (q == PTP_QUEUE) || (q == PTP_QUEUE + 1);
+  endfunction
+
+  // store-and-forward PTP copy with a context entry, counted against PTP_CTX_COPIES
+  function automatic bit ctx_copy(copy_c c);
+    return ptp_queue(c.queue) && c.desc.ctx_valid && !c.desc.cut;
+  endfunction
+
+  // Such copies of one port that the reference holds, from the answer to their last word
+  function automatic int ctx_held(int port);
+    int count;
+    count = 0;
+    foreach (open_rsv[i]) begin
+      count += int'((open_rsv[i].port == port) && ctx_copy(open_rsv[i]));
+    end
+    for (int q = PTP_QUEUE; q <= PTP_QUEUE + 1; q++) begin
+      foreach (model_q[port][q][i]) begin
+        count += int'(ctx_copy(model_q[port][q][i]));
+      end
+    end
+    if (cur_copy[port] != null) begin
+      count += int'(ctx_copy(cur_copy[port]));
+    end
+    return count;
   endfunction
 
   // priority 7 and the supervision queue, which take turns with the PTP queue
@@ -747,7 +773,8 @@ module tb_bqm;
       return (c.frame.len <= SUP_SHARE_BYTES) && (sup_model[c.port] < SUP_SHARE_COPIES);
     end
     if (ptp_queue(c.queue)) begin
-      return (c.queue_count < PTP_QUEUE_FRAMES) && (c.frame.ptp_held[c.port]
+      return (c.queue_count < PTP_QUEUE_FRAMES)
+          && (!ctx_copy(c) || (ctx_held(c.port) < PTP_CTX_COPIES)) && (c.frame.ptp_held[c.port]
           || (ptp_model[c.port] + share_cells(c.frame.len) + FREE_LAG_CELLS <= PTP_SHARE_CELLS));
     end
     port_cells = 0;
@@ -1393,17 +1420,19 @@ module tb_bqm;
     drv_valid[w] <= 1'b0;
   endtask
 
-  // One store-and-forward copy at a given priority, answered before the next is asked.
-  // A frame has at most one copy per port, so each copy takes a frame of its own.
+  // One copy at a given priority, answered before the next is asked. A frame has at most
+  // one copy per port, so each copy takes a frame of its own.
   task automatic ask_copy(ref frame_c frames[$], input int port, int prio, output bit ok,
-                          input frame_class_e cls = CLASS_PLAIN, input bit transit = 1'b0);
+                          input frame_class_e cls = CLASS_PLAIN, input bit transit = 1'b0,
+                          input bit ctx = 1'b0, input bit cut = 1'b0);
     frame_c f;
     copy_c  c;
     int     guard;
     f = frames.pop_front();
-    c = make_copy(f, port, 1'b0, transit);
+    c = make_copy(f, port, cut, transit);
     c.prio = prio;
     set_class(c, cls);
+    c.desc.ctx_valid = ctx;
     post_rsv(c);
     guard = 0;
     while (!c.answered && (guard < 100)) begin
@@ -1627,6 +1656,135 @@ module tb_bqm;
       fail($sformatf(
            "PTP local turn: %0d local turns, expected 2", local_turns[PORT_A] - turns_before));
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // PTP COPIES WITH A CONTEXT
+  // ---------------------------------------------------------------------------
+  // Port A stops reading. It takes PTP_CTX_COPIES store-and-forward PTP copies with a
+  // context entry and refuses the next, while a cut-through copy, copies without a context
+  // and copies to B and C are still taken. A cancel on B and the reads on A give their
+  // copies back.
+  task automatic ctx_copies_check();
+    frame_c frames[$];
+    frame_c copies[$];
+    frame_c ring  [$];
+    frame_c ring_frame;
+    bit     ok;
+    int     taken;
+    $display("[%0d] phase PTP copies with a context", cycle);
+    quiet_rates();
+    start_forwarder();
+    ring_frame = fixed_frame(int'(PORT_B), 60);
+    write_frame(int'(PORT_B), ring_frame);
+    ring.push_back(ring_frame);
+    // one frame per store-and-forward copy asked below
+    for (int n = 0; n < 3 * PTP_CTX_COPIES + 8; n++) begin
+      frames.push_back(fixed_frame(int'(PORT_LOCAL), 60));
+      write_frame(int'(PORT_LOCAL), frames[n]);
+    end
+    foreach (frames[n]) begin
+      if (!frames[n].admitted) begin
+        fail("context copies: frame not admitted to an empty buffer");
+      end
+    end
+    copies = frames;
+
+    // a cut-through copy is not counted
+    ask_copy(ring, int'(PORT_A), 7, ok, CLASS_PTP_EVENT, 1'b1, 1'b1, 1'b1);
+    if (!ok) begin
+      fail("context copies: cut-through copy refused on an idle port");
+    end
+
+    taken = 0;
+    for (int n = 0; n < PTP_CTX_COPIES; n++) begin
+      ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PTP_EVENT, n % 2, 1'b1);
+      taken += int'(ok);
+    end
+    if (taken != PTP_CTX_COPIES) begin
+      fail($sformatf("context copies: %0d of %0d copies taken on A", taken, PTP_CTX_COPIES));
+    end
+    ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PTP_EVENT, 1'b0, 1'b1);
+    if (ok) begin
+      fail("context copies: copy taken on A past the limit");
+    end
+
+    // copies without a context, and copies to the other ports
+    ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PTP_EVENT, 1'b1, 1'b0);
+    if (!ok) begin
+      fail("context copies: event copy without a context refused on A");
+    end
+    ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PLAIN);
+    if (!ok) begin
+      fail("context copies: priority-7 copy refused on A");
+    end
+    ask_copy(copies, int'(PORT_B), 7, ok, CLASS_PTP_EVENT, 1'b0, 1'b1);
+    if (!ok) begin
+      fail("context copies: copy refused on B");
+    end
+    ask_copy(copies, int'(PORT_C), 7, ok, CLASS_PTP_EVENT, 1'b0, 1'b1);
+    if (!ok) begin
+      fail("context copies: copy refused on C");
+    end
+
+    // a cancelled copy gives its place back
+    cancel_pct = 100;
+    ask_copy(copies, int'(PORT_B), 7, ok, CLASS_PTP_EVENT, 1'b0, 1'b1);
+    cancel_pct = 0;
+    if (!ok) begin
+      fail("context copies: copy to be cancelled refused on B");
+    end
+    taken = 0;
+    for (int n = 1; n < PTP_CTX_COPIES; n++) begin
+      ask_copy(copies, int'(PORT_B), 7, ok, CLASS_PTP_EVENT, 1'b0, 1'b1);
+      taken += int'(ok);
+    end
+    if (taken != PTP_CTX_COPIES - 1) begin
+      fail($sformatf(
+           "context copies: %0d of %0d copies taken on B after a cancel",
+           taken,
+           PTP_CTX_COPIES - 1
+           ));
+    end
+    ask_copy(copies, int'(PORT_B), 7, ok, CLASS_PTP_EVENT, 1'b0, 1'b1);
+    if (ok) begin
+      fail("context copies: copy taken on B past the limit");
+    end
+
+    // A reads everything, then takes the full number again
+    ready_pct[PORT_A] = 100;
+    begin
+      int guard;
+      guard = 0;
+      @(negedge clk);
+      while (!(egress_idle[PORT_A] && (cur_copy[PORT_A] == null)) && (guard < 20_000)) begin
+        @(negedge clk);
+        guard++;
+      end
+      if (guard >= 20_000) begin
+        fail("context copies: port A did not empty");
+      end
+    end
+    ready_pct[PORT_A] = 0;
+    taken = 0;
+    for (int n = 0; n < PTP_CTX_COPIES; n++) begin
+      ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PTP_EVENT, 1'b0, 1'b1);
+      taken += int'(ok);
+    end
+    if (taken != PTP_CTX_COPIES) begin
+      fail($sformatf(
+           "context copies: %0d of %0d copies taken on A after its reads", taken, PTP_CTX_COPIES));
+    end
+    ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PTP_EVENT, 1'b0, 1'b1);
+    if (ok) begin
+      fail("context copies: copy taken on A past the limit after its reads");
+    end
+
+    post_release(ring_frame);
+    foreach (frames[n]) begin
+      post_release(frames[n]);
+    end
+    drain("PTP copies with a context");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1877,6 +2035,9 @@ module tb_bqm;
     set_defaults();
 
     ptp_turn_check();
+    set_defaults();
+
+    ctx_copies_check();
     set_defaults();
 
     sup_held_check();
