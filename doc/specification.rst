@@ -979,11 +979,22 @@ cells: a frame counts its stored length divided by 128, rounded down, plus
 one cell, once per port however often it is asked for there, from the
 reservation of its first store-and-forward PTP copy to that port until the
 frame is freed. A cut-through copy charges no cells.
+
+A store-and-forward PTP copy whose descriptor carries a transparent clock
+context entry (an event message, see `Transparent clock`_) must also find
+fewer than ``PTP_CTX_COPIES`` (8) such copies counted at its port. A copy
+counts from its reservation until it has been read, cancelled or flushed,
+as for PORT_CELL_LIMIT. Each of these copies keeps its frame and so its
+entry, and the count bounds the entries that a port which stops sending can
+keep. A cut-through copy is neither counted nor refused by this rule. It is
+made only on an idle port, which holds no counted copy, and its port sends
+one at a time.
+
 The share is fixed. PTP copies are not counted in QUEUE_FRAME_LIMIT,
 PORT_CELL_LIMIT or the kept cells, so other frames can fill their queues,
 their port limits and the kept cells without taking any room from PTP
-messages. A PTP copy refused by the share counts TX_TAIL_DROP like any
-other.
+messages. A PTP copy refused by the share or by ``PTP_CTX_COPIES`` counts
+TX_TAIL_DROP like any other.
 
 The share is a true reservation. Its cells are set aside in the split of
 `Admission and limits`_, so a PTP frame always finds its 16 cells at its
@@ -1390,8 +1401,28 @@ of the generator. Each ingress port, the generator included, holds one
 pre-allocated free entry. An event frame with a valid ingress timestamp takes
 the entry of its port at its header record, and every copy of the frame
 carries the entry number in its descriptor. If its port has no entry, the
-frame is dropped whole and counts CTX_FULL. Because the generator keeps its
-own pre-allocated entry, A, B and C can hold at most 31 entries at once.
+frame is dropped whole and counts CTX_FULL.
+
+An entry stays taken until its frame is freed, so an egress port that stops
+sending keeps the entries of the copies it has not sent. The PTP share lets
+a port hold at most ``PTP_CTX_COPIES`` store-and-forward copies with an
+entry that have not been read (see `PTP share`_). Apart from these, a port
+keeps the entries of at most three copies:
+
+- its one cut-through copy, on A and B only;
+- one copy in its transmit path ahead of the patch stage, because the edit
+  stage takes the first word of a copy only when the previous one has left
+  it;
+- one copy past the patch stage whose report is owed, because the patch
+  stage keeps the next first word back until that report.
+
+A copy whose first word waits at the input of the transmit path is still
+being read, because every store-and-forward copy with an entry has at least
+8 words and the output FIFO of the egress queue holds 4. One egress port
+thus keeps at most 11 entries, and two ports that stop sending keep at
+most 22. Besides these and the pre-allocated entry of the generator, at
+least 9 entries remain for the pre-allocated entries of A, B and C and for
+the event messages on their way to the third port.
 
 When the PTP header has been parsed, the entry receives the part of the
 correction that does not depend on the egress:
