@@ -226,7 +226,11 @@ Frame life
 3. The buffer writer of the ingress port writes the words into cells as they
    arrive, whatever the decision. Admission is checked at the first word
    (see `Admission and limits`_). The writer holds a reference on the frame
-   until its end record.
+   until its end record. A bad frame that ends in its first word is not
+   stored and takes no cell. It is parsed and counted as usual, and counts
+   neither RX_ADM_DROP nor MODE_DROP. Runts at the shortest gap on both ring
+   ports would otherwise need a new cell more often than the free list can
+   hand one out, and the receive crossing would overflow.
 4. When the parser has the encapsulated EtherType, ``bnt_fwd`` decides the
    egress set. For a PTP message it waits for the word that holds flagField,
    so a two-step Sync is never cut through. Mode, NET_ID, LAN_B and the own
@@ -930,8 +934,8 @@ than 16 free cells at its first word, in these cases:
 
 - a held two-step Sync longer than 127 bytes;
 - frame ends faster than the free list takes frames back for long, such as
-  runts on both ring ports at 1 Gb/s together with interlink frames of
-  fewer than 8 words back to back;
+  runts of two words or more on both ring ports at 1 Gb/s together with
+  interlink frames of fewer than 8 words back to back;
 - frames that end while the duplicate table flushes in a mode transition,
   for up to about 4,110 core cycles, and wait undecided.
 

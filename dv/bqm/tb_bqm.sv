@@ -1033,12 +1033,19 @@ module tb_bqm;
           if (f.admitted) begin
             frame_at[f.handle] = f;
           end
-          check_admission(w, f.admitted);
-          if (adm_drop[w] == f.admitted) begin
-            fail($sformatf("writer %0d admission drop strobe disagrees", w));
-          end
-          if (!f.admitted) begin
-            adm_seen[w]++;
+          // a bad frame of one word is never stored and is no admission drop
+          if ((nwords == 1) && (f.status != '0)) begin
+            if (f.admitted || adm_drop[w]) begin
+              fail($sformatf("writer %0d stored or dropped a one-word bad frame", w));
+            end
+          end else begin
+            check_admission(w, f.admitted);
+            if (adm_drop[w] == f.admitted) begin
+              fail($sformatf("writer %0d admission drop strobe disagrees", w));
+            end
+            if (!f.admitted) begin
+              adm_seen[w]++;
+            end
           end
         end else if (wr_start[w]) begin
           fail($sformatf("writer %0d start on a later word", w));

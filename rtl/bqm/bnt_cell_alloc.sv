@@ -69,6 +69,7 @@ module bnt_cell_alloc
 
   logic [NUM_INGRESS-1:0][NCELL_W-1:0] need;
   logic [NUM_INGRESS-1:0] fire;
+  logic [NUM_INGRESS-1:0] stub;  // bad frame of one word, never stored
   logic [NUM_INGRESS-1:0] admit_room;
   logic [NUM_INGRESS-1:0] boundary;
   logic [NUM_INGRESS-1:0] full;
@@ -197,18 +198,23 @@ module bnt_cell_alloc
           && (words_r[w] != WCOUNT_W'(FRAME_WORDS));
       full[w] = open_r[w] && (words_r[w] == WCOUNT_W'(FRAME_WORDS));
 
+      // A bad frame that ends in its first word is never forwarded, so it takes no cell.
+      // Runts at the shortest ring gap would otherwise need a pop and a splice each, more
+      // than the link slot can give to both ring ports.
+      stub[w] = i_wr_word[w].sof && i_wr_word[w].eof && (|i_wr_word[w].status);
+
       // ready only in its own slot, held while a needed cell is still being popped
       if (i_wr_word[w].sof) begin
-        o_wr_ready[w] = i_slot_hot[w] && !(admit_room[w] && !spare_valid_r[w]);
+        o_wr_ready[w] = i_slot_hot[w] && !(admit_room[w] && !spare_valid_r[w] && !stub[w]);
       end else begin
         o_wr_ready[w] = i_slot_hot[w] && !(boundary[w] && !spare_valid_r[w]);
       end
       fire[w] = i_wr_valid[w] && o_wr_ready[w];
 
       o_wr_start[w] = fire[w] && i_wr_word[w].sof;
-      o_wr_admit[w] = o_wr_start[w] && admit_room[w];
+      o_wr_admit[w] = o_wr_start[w] && admit_room[w] && !stub[w];
       o_wr_handle[w] = spare_r[w];
-      o_adm_drop[w] = o_wr_start[w] && !admit_room[w];
+      o_adm_drop[w] = o_wr_start[w] && !admit_room[w] && !stub[w];
       admit_open[w] = o_wr_admit[w] && !i_wr_word[w].eof;
       frame_close[w] = fire[w] && !i_wr_word[w].sof && open_r[w] && i_wr_word[w].eof;
 
@@ -264,7 +270,7 @@ module bnt_cell_alloc
       for (int w = 0; w < NUM_INGRESS; w++) begin
         if (fire[w]) begin
           if (i_wr_word[w].sof) begin
-            if (admit_room[w]) begin
+            if (o_wr_admit[w]) begin
               open_r[w]  <= !i_wr_word[w].eof;
               ovf_r[w]   <= 1'b0;
               head_r[w]  <= spare_r[w];
@@ -703,6 +709,12 @@ module bnt_cell_alloc
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fire[w] && open_r[w] && !i_wr_word[w].sof |-> !full[w])
     else $error("writer %0d frame longer than 16 cells", w);
+
+    a_stub_not_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slot_hot[w] && i_wr_valid[w] && stub[w]
+      |-> o_wr_ready[w] && !o_wr_admit[w] && !o_adm_drop[w])
+    else $error("writer %0d held or stored a one-word bad frame", w);
 
     a_wr_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
