@@ -65,6 +65,19 @@ if {[llength $reset_ports] > 0} {
   set_false_path -from $reset_ports
 }
 
+# TIMESTAMP CROSSINGS
+# The SDC bounds the SFD and transmit start toggles with the latency of both clock
+# trees, which synthesis does not have. With ideal clocks the bound sees only the flop
+# and its reset gate, and it would only move the rest of the netlist, so synthesis
+# holds these paths to one core period without latency, as it does the other
+# crossings. Layout reads the SDC alone and times the bound.
+set stamp_flops [get_cells -quiet -hierarchical {*u_sfd_sync?dst_toggle_meta_r* *u_sync_start?dst_toggle_meta_r*}]
+set port_clocks [get_clocks -quiet {*rx_clk *tx_clk}]
+if {[llength $stamp_flops] > 0 && [llength $port_clocks] > 0} {
+  set core_period [get_property [get_clocks core_clk] period]
+  set_max_delay $core_period -ignore_clock_latency -reset_path -from $port_clocks -to $stamp_flops
+}
+
 # The stages guide the equivalence check of the layout.
 if {$env(SYNTH_STAGES) ne ""} {
   synthesize -effort $env(SYNTH_EFFORT) -stages $env(SYNTH_STAGES)
