@@ -23,8 +23,10 @@ foreach prefix $tx_ports {
   create_clock -name ${prefix}tx_clk -period $port_period [get_ports i_${prefix}tx_clk]
 }
 
-set_clock_uncertainty -setup 50 [all_clocks]
-set_clock_uncertainty -hold 20 [all_clocks]
+set setup_uncertainty 50
+set hold_uncertainty 20
+set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
+set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
 set_clock_transition 20 [all_clocks]
 
 # PORT ENVIRONMENT
@@ -108,9 +110,10 @@ if {[llength $link_inputs] > 0} {
 # The port clocks are asynchronous to the core clock, and every crossing is between
 # the core and one port. Each one ends in a first synchronizer stage (meta_r) or starts
 # at the storage of a crossing FIFO. Those paths alone are held to one destination
-# period without clock latency. Nothing else between the clocks is cut, so a crossing
-# that bypasses the wrappers still fails timing. The synchronizer flops are picked per
-# capturing clock, so that the reset of their own domain stays a clocked path.
+# period without clock latency, except the timestamp toggles below. Nothing else
+# between the clocks is cut, so a crossing that bypasses the wrappers still fails
+# timing. The synchronizer flops are picked per capturing clock, so that the reset of
+# their own domain stays a clocked path.
 proc sync_flops {clocks} {
   set flops {}
   foreach flop [all_registers -clock $clocks -cells] {
@@ -121,13 +124,29 @@ proc sync_flops {clocks} {
   return $flops
 }
 
+# First stages of the SFD and transmit start toggles, and the most that their clock
+# trees and wires may move a timestamp either way (specification, Ingress timestamp
+# error)
+proc stamp_flop {flop} {
+  return [regexp {u_(sfd_sync|sync_start)[./]dst_toggle_meta_r} [get_full_name $flop]]
+}
+set stamp_shift 150
+
 # A MAC laid out alone names its FIFO storage without the instance prefix of the node.
 set mac_scope [expr {[llength [get_ports -quiet i_a_rx_clk]] > 0 ? {*u_rx_mac_*} : {}}]
 set port_clocks [get_clocks -quiet {*rx_clk *tx_clk}]
 
 if {[llength $port_clocks] > 0} {
   set core_clock [get_clocks core_clk]
-  set core_sync_flops [sync_flops $core_clock]
+  set core_sync_flops {}
+  set stamp_flops {}
+  foreach flop [sync_flops $core_clock] {
+    if {[stamp_flop $flop]} {
+      lappend stamp_flops $flop
+    } else {
+      lappend core_sync_flops $flop
+    }
+  }
   set port_sync_flops [sync_flops $port_clocks]
   set rx_storage [get_cells -quiet -hierarchical ${mac_scope}u_word_fifo?mem_r*]
   set tx_storage [get_cells -quiet -hierarchical [string map {rx_mac tx_mac} $mac_scope]u_fifo?mem_r*]
@@ -137,6 +156,17 @@ if {[llength $port_clocks] > 0} {
     set_max_delay $core_period -ignore_clock_latency -from $port_clocks -to $core_sync_flops
     # Hold between unrelated clocks has no meaning, and a synchronizer absorbs an early change
     set_false_path -hold -from $port_clocks -to $core_sync_flops
+  }
+
+  # The timestamp compensation takes the SFD and start toggles to leave the port clock
+  # pin and to be sampled at the core clock pin. Launch latency plus data delay less
+  # capture latency moves every timestamp of the port, so these paths keep the clock
+  # latency and are held to within stamp_shift either way. They are timed for hold as
+  # well, so that layout pads a toggle that the core tree outruns. The clock
+  # uncertainty is added back to the limits because jitter does not move the mean.
+  if {[llength $stamp_flops] > 0} {
+    set_max_delay [expr {$stamp_shift + $setup_uncertainty}] -from $port_clocks -to $stamp_flops
+    set_min_delay [expr {-($stamp_shift + $hold_uncertainty)}] -from $port_clocks -to $stamp_flops
   }
 
   # The same kinds of signal into the port domains, and the quasi-static port settings
