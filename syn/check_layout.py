@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Fail a layout on a missing report or section, an unrouted net, a DRC violation or a negative slack."""
+"""Fail a layout on a missing report or section, an unrouted net, a DRC violation, a negative slack or a
+timestamp crossing outside its shift budget."""
 
 import json
 import re
@@ -7,6 +8,20 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+
+# Launch latency plus data delay less capture latency of each SFD and transmit start
+# toggle, either way (specification, Ingress timestamp error)
+STAMP_SHIFT_PS = 150.0
+STAMP_TOGGLES = {
+    "bnt_node": (
+        "u_rx_mac_a.u_sfd_sync",
+        "u_rx_mac_b.u_sfd_sync",
+        "u_tx_mac_a.u_sync_start",
+        "u_tx_mac_b.u_sync_start",
+    ),
+    "bnt_rx_mac": ("u_sfd_sync",),
+    "bnt_tx_mac": ("u_sync_start",),
+}
 
 
 def read_sections(path):
@@ -92,6 +107,26 @@ def main():
         rows.append((name.lower(), corners[name].get("hold")))
         if slack is None or slack < 0:
             failures.append(name.lower())
+
+    # TIMESTAMP CROSSINGS
+    # Each line holds the earliest and the latest shift of one toggle.
+    for corner in CORNERS:
+        section = corners.get(f"TIMESTAMP SHIFT {corner}")
+        if section is None:
+            failures.append(f"no timestamp shift section for corner {corner}")
+            continue
+        for toggle in STAMP_TOGGLES.get(top, ()):
+            if toggle not in section:
+                failures.append(f"no timestamp shift of {toggle} at {corner}")
+        for toggle, text in section.items():
+            values = [number(value) for value in text.split()]
+            rows.append((f"shift {corner} {toggle}", text))
+            if len(values) != 2 or None in values:
+                failures.append(f"timestamp shift of {toggle} at {corner} not read")
+            elif values[0] > values[1]:
+                failures.append(f"timestamp shift of {toggle} at {corner} has its earliest above its latest")
+            elif values[0] < -STAMP_SHIFT_PS or values[1] > STAMP_SHIFT_PS:
+                failures.append(f"timestamp shift of {toggle} at {corner} outside {STAMP_SHIFT_PS:g} ps either way")
 
     area = final.get("finish__design__instance__area")
     cells = final.get("finish__design__instance__count__stdcell")

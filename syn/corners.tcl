@@ -34,6 +34,35 @@ if {[llength $tx_outputs] > 0} {
   }
 }
 
+# TIMESTAMP CROSSINGS
+# Launch clock latency plus data delay less capture clock latency, the earliest and the
+# latest, of each SFD and transmit start toggle into its first synchronizer stage. A
+# layout without these toggles writes the sections empty.
+proc stamp_shift {corner delay source capture} {
+  if {[llength $source] != 1} {
+    return "none"
+  }
+  set path_ends [find_timing_paths -path_delay $delay -corner $corner -from $source -to $capture]
+  if {[llength $path_ends] != 1} {
+    return "none"
+  }
+  set path_end [lindex $path_ends 0]
+  set shift [expr {[$path_end data_arrival_time] - [$path_end target_clk_delay]}]
+  return [format "%.1f" [sta::time_sta_ui $shift]]
+}
+
+set stamp_captures [get_cells -quiet -hierarchical {*u_sfd_sync?dst_toggle_meta_r* *u_sync_start?dst_toggle_meta_r*}]
+foreach corner $::env(CORNERS) {
+  puts $corner_report "==== TIMESTAMP SHIFT $corner"
+  foreach capture $stamp_captures {
+    regexp {^(.*)[./]dst_toggle_meta_r} [get_full_name $capture] -> toggle
+    set source [get_cells -quiet -hierarchical "${toggle}?src_toggle_r*"]
+    set early [stamp_shift $corner min $source $capture]
+    set late [stamp_shift $corner max $source $capture]
+    puts $corner_report "$toggle $early $late"
+  }
+}
+
 # ROUTING
 # A signal net with more than one pin and no wire is unrouted.
 set unrouted 0
