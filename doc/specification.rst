@@ -1157,7 +1157,7 @@ The error of one timestamp is therefore u - T/2, where T is the core period
 time of day keeps 2^-16 ns, and its truncation is below 0.1 ps.
 
 The receive PHY latency is taken off exactly. A port clock that is off its
-nominal frequency by p ppm adds 2p ppm of a receive period (0.16 ns at
+nominal frequency by p ppm adds 2p ppm of a receive period (0.08 ns at
 10 Mb/s and 100 ppm), because the MAC delay is taken at the nominal period.
 On the interlink the time of day of the presentation cycle is taken as it
 is, with no synchronizer error.
@@ -1222,6 +1222,53 @@ because the speed changes only while the port is disabled, such a frame is
 truncated if it is still arriving. A step in the window is not taken
 off. The timestamp then gives the SFD instant in the time of day after the
 step, with the new epoch.
+
+The model above takes the SFD toggle to change at the receive clock edge at
+the pin, and its first synchronizer stage to sample at the core clock edge at
+the pin. In the layout the toggle also passes the port clock tree, its flop and
+the wire, and the first stage is clocked through the core clock tree. We call
+the launch clock latency plus the data delay, less the capture clock latency,
+the shift of the crossing. It is negative where the core tree is the deeper
+one. Nothing compensates it, so every ingress timestamp of a ring port is late
+by the shift of its SFD toggle, and every egress time of a ring port by the
+shift of its transmit start toggle. The limits in the table above are those of
+the RTL, whose clocks have no trees. In the layout the mean also moves by the
+shift.
+
+A residence time is the egress time less the ingress time. Its mean therefore
+moves by the start shift of the egress port less the SFD shift of the ingress
+port from ring to ring, by minus the SFD shift from a ring port to C, and by
+the start shift from C to a ring port. The synchronizers are compensated at
+their mean and the quantization is below 0.1 ps, so apart from the shifts the
+mean keeps only the frequency error of the port clocks. It acts on the two
+receive cycles at ingress, and at egress on the cycles from the start event to
+the SFD-out (7 at 1 Gb/s, 15 at 100 and 10 Mb/s), which are also taken at the
+nominal period. Every shift must lie within -0.15 to 0.15 ns at both corners,
+which the layout checks. The table gives the largest part of the mean from
+each source, with port clocks 100 ppm off, and what is left of the target of
+plus or minus 1 ns. The shifts also widen the error of each message by up to
+0.3 ns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 32 26
+
+   * - Port pair
+     - Mean from the shifts
+     - Mean from the port clocks, 1000, 100 and 10 Mb/s
+     - Left of the target, 1000, 100 and 10 Mb/s
+   * - ring to ring
+     - up to 0.30 ns
+     - 0.007, 0.068 and 0.68 ns
+     - 0.69, 0.63 and 0.02 ns
+   * - ring to C
+     - up to 0.15 ns
+     - 0.002, 0.008 and 0.08 ns
+     - 0.85, 0.84 and 0.77 ns
+   * - C to ring
+     - up to 0.15 ns
+     - 0.006, 0.060 and 0.60 ns
+     - 0.84, 0.79 and 0.25 ns
 
 Transmit patch and egress reports
 ---------------------------------
