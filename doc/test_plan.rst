@@ -2093,10 +2093,21 @@ six port pairs at 1000 or 100 Mb/s, or leaves the target.
        every frame against the model
    * - ``tc_ctx_full``
      - tb_node
-     - forty Delay_Reqs from C back to back into A and B at 10 Mb/s, more
-       than the context table holds. The reference model does not predict
-       CTX_FULL, so the test checks that CTX_FULL counts and that every
-       Delay_Req either left on A and on B or counted CTX_FULL once
+     - at 1 Gb/s with A and B held by their stopped transmit clocks and C by
+       ``tready`` low, eight two-step Syncs from A are parked in the held
+       slots. Then sixteen Delay_Reqs go to each held port in turn: from B to
+       A, from A to B (unicast to another node) and from A to C (to the own
+       MAC). Each held port admits eight copies with an entry, so the Syncs and
+       the three ports would keep 32 entries, where 28 are left beside the four
+       pre-allocated ones, and the table fills. The reference model does not
+       predict CTX_FULL, so the test reads it after each burst. CTX_FULL must
+       stay 0 in the burst to A and count in a later one, and every Delay_Req
+       must either leave its own port once after the release, or count
+       CTX_FULL, or count TX_TAIL_DROP of that port. A must keep between 8 and
+       11, B at most 11 and C at most 10. Released, the Syncs are folded with
+       their Follow_Ups and leave B, four more Delay_Reqs on each path all
+       leave, and TX_FRAMES, RX_GOOD, FU_MATCHED and the other PTP counters
+       must add up, with every residence checked
    * - ``held_interlink``, ``held_ring_egress``
      - tb_node
      - MASTER on A, B and C with Syncs every 8 us, then one egress port
