@@ -2948,8 +2948,10 @@ registers 16 ns, preamble and SFD 64 ns. That is about 437 ns. An HSR-tagged
 PTP message is decided at word 3, which adds 64 ns (about 501 ns).
 
 The receive and transmit event synchronizers each add at most 1.3 ns after
-mean compensation, and timestamp quantization is below 0.1 ns, so the
-residence error is within 2.7 ns against the 6 ns target.
+mean compensation, and timestamp quantization is below 0.1 ns. The shifts
+of the event crossings add at most 0.3 ns in the layout (see `Ingress
+timestamp error`_), so the residence error is within 3.0 ns against the 6 ns
+target.
 
 A slave's time error comes from the correction of the Syncs on its path.
 Each transparent clock adds at most 6 ns of residence error (the target

@@ -5,7 +5,8 @@ export DESIGN_NAME ?= bnt_node
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE      = $(DESIGN_DIR)/bnt_node.sdc
 
-# Slack per corner, GMII hold at the pins and unrouted nets, for check_layout.py
+# Slack per corner, GMII hold at the pins, timestamp toggle shifts and unrouted nets, for
+# check_layout.py
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corners.tcl
 
 # MACROS
