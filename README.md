@@ -190,11 +190,11 @@ reason. None of them makes `make test` fail.
 - The buffer keeps 16 free cells for every writer only while the frames in
   flight stay within their allowance of 124 cells (specification, Admission
   and limits). A held two-step Sync longer than 127 bytes, frame ends that
-  outrun the free list for long (runts on both ring ports at 1 Gb/s with
-  back-to-back interlink frames of fewer than 8 words), and frames that wait
-  for the duplicate table's flush in a mode transition can exceed it, and a
-  frame can then still be dropped at admission. No top-level test reaches
-  these cases.
+  outrun the free list for long (runts of two words or more on both ring
+  ports at 1 Gb/s with back-to-back interlink frames of fewer than 8
+  words), and frames that wait for the duplicate table's flush in a mode
+  transition can exceed it, and a frame can then still be dropped at
+  admission. No top-level test reaches these cases.
 - Supervision frames forwarded from the ring wait in priority 7 transit and
   can be tail dropped under transit PCP 7 overload, for example at a speed
   change between the ring ports (design review DR-48). Only the node's own
@@ -266,12 +266,13 @@ reason. None of them makes `make test` fail.
   more without the PRP heuristic and requires that result to be clean.
 - An interrupt bit shows to a read one cycle before the counter of the same
   event, because the counters have one more register stage.
-- No test raises TS_MISMATCH or RX_TS_MISMATCH from the pins. Since the
-  receive MAC closes a frame cut between its SFD event and its first word
-  with a cut word of its own, we found no stimulus within the specification
-  that pairs an SFD event of a ring port wrongly, and `irq_pins` checks that
-  its receive-reset sweep leaves both at 0. That no such stimulus exists was
-  argued from the RTL, not proved.
+- No test raises TS_MISMATCH or RX_TS_MISMATCH from the pins. The one
+  stimulus found that paired SFD events of a ring port wrongly, a flood of
+  one-word runts at the shortest gap on both ring ports, stalled the buffer
+  writer, and the node now stores no bad one-word frame (`runt_flood`,
+  `sfd_min_gap`). That no other such stimulus exists was argued from the
+  RTL, not proved, and `irq_pins` checks that its receive-reset sweep leaves
+  both at 0.
 - Every node test ends with a closing drain that waits up to 500 us for the
   ports to be quiet. The ring and QuadBox tops check the deliveries of every
   node once, after a settle time, so a frame they deliver after that check
@@ -290,9 +291,21 @@ reason. None of them makes `make test` fail.
   the node stamps t1 before the SFD leaves and t4 after it arrives. A Pdelay
   sample with a step or slew that near t1 or t4 is left open: SAMPLE may or
   may not count it, and the model leaves it out of its link delay filter.
-- The reference model does not predict CTX_FULL. `tc_ctx_full` fills the
-  context table and checks only that every Delay_Req either left on both
-  ring ports or counted CTX_FULL.
+- The reference model does not predict CTX_FULL. `tc_ctx_full` parks eight
+  two-step Syncs, holds A, B and C, and counts for every Delay_Req whether it
+  left its port, counted CTX_FULL or counted TX_TAIL_DROP there.
+- The reference model does not predict to which ports the own Syncs and
+  Announces go, so `held_interlink` and `held_ring_egress` count them in the
+  test, and GEN_FRAMES is not compared once an own Sync or Announce has
+  left. A copy with a context entry becomes optional in the model once its
+  port may already hold `PTP_CTX_COPIES` such copies. The residence runs
+  send event messages far faster than the PTP share is sized for, so some of
+  their copies are refused there and fewer messages are checked.
+- A port whose copy of an own Sync is dropped while the same Sync's copy to
+  a held port waits keeps owing its report until the held copy leaves or
+  the context is freed, because the BMCA master learns of a dropped copy only
+  through the context's release. Its own Syncs stop for that time. No test
+  drops a copy of an own Sync while another port is held.
 - The testbench flushes the LRE counts with a MODE write only when the model
   says an entry still holds copies, so a difference between the model and
   the design over where a copy sits shows as a lost count.
