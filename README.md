@@ -53,7 +53,9 @@ What is built and tested now:
 - A hardware BMCA with four foreign masters per port on A, B and the
   interlink, the IEEE 1588 dataset comparison with its topology part, port
   states including the passive slave of a doubly attached clock, and Sync and
-  Announce messages when the node is master.
+  Announce messages when the node is master. A port that still owes the
+  report of an earlier own Sync is left out of the next one, so a held
+  interlink costs only its own Syncs.
 - A servo that combines the offsets of one Sync from several paths and drives
   the time base's addend through a fixed-point PI loop whose gains act per
   Sync, scaled by the measured Sync interval, stable at every
@@ -76,7 +78,9 @@ What is built and tested now:
 - A PTP queue per egress port served ahead of every priority, with one copy
   of the supervision queue or priority 7 after each PTP copy and one local
   copy after at most four transit copies, and a fixed share of 32 copies and
-  32 cells that no other copy can take. A supervision queue on A and B for
+  32 cells that no other copy can take. At most 8 of a port's copies may
+  carry a transparent clock context, so a port that stops sending cannot
+  keep the whole context table. A supervision queue on A and B for
   the node's own supervision frames, served ahead of priority 7 with a share
   of two copies. The buffer sets aside the four writers' reservations and
   these shares, and all other frames keep at most 224 cells between them,
@@ -171,9 +175,9 @@ The commands of the simulator and the synthesis and layout tools are in
 | Slave time error against the grandmaster model after lock, six nodes of the ring top, grandmasters behind two interlinks, peer delay on | within 30 ns (specification, Targets) plus 2 ns of uncorrected path error | max 2.98 ns time of day, 4.84 ns 1PPS and sampling pulse | `make test` (ring_clock_lock) |
 | One grandmaster per LAN in the PRP pair, the better one stopped | failover within the Announce receipt timeout (7.81 ms), within the bound while locked | LAN B's grandmaster followed 7.60 ms after the stop and locked at 7.64 ms, max 2.41 ns on LAN B's grandmaster | `make test` (lan_clock_failover) |
 | Time error with both paths against one path, same seeded error of plus or minus 20 ns per path | both paths smaller | standard deviation 6.140 ns with both paths, 10.811 ns with one (ratio 0.568, pooled over two nodes) | `make test` (lan_clock_jitter) |
-| Core clock at the slow corner, before layout | 384 MHz, no negative slack | met, worst +31.9 ps on `core_clk` (time base residence into the servo's proportional time), +2,403 ps receive and +5,327 ps transmit clocks, on commit ba0169f | `make synth` |
-| Whole node after layout, both corners | every net routed, no router DRC, no negative setup or hold slack | 0 DRC, 0 unrouted nets, worst setup +152.1 ps (WC) and +301.5 ps (BC), worst hold +105.6 ps (WC) and +17.3 ps (BC), GMII transmit hold window met by +1063.6 / +265.4 ps at WC / BC, 692,673 cells on 141,311 um2, routed netlist proved equal to its RTL, 6.5 minutes in all on `ad31c98` | `make pnr` |
-| Full node | | 390,542 cells, 97,515 registers, 116 RAM and register file macros, 115,770 um2 | `make synth` |
+| Core clock at the slow corner, before layout | 384 MHz, no negative slack | met, worst +76.3 ps on `core_clk` (receive parser B's slew window), +2,403 ps receive and +5,327 ps transmit clocks, on commit aa15a1b | `make synth` |
+| Whole node after layout, both corners | every net routed, no router DRC, no negative setup or hold slack, the shift of each SFD and transmit start crossing within plus or minus 150 ps (specification, Ingress timestamp error) | 0 DRC, 0 unrouted nets, worst setup +21.8 ps (WC) and +129.2 ps (BC), worst hold +88.4 ps (WC) and +15.1 ps (BC), GMII transmit hold window met by +944.4 / +203.6 ps at WC / BC, crossing shifts from -14.5 ps (BC) to +130.3 ps (WC), 691,355 cells on 141,318 um2, routed netlist proved equal to its RTL, 15 minutes in all on `aa15a1b` on a machine shared with other jobs | `make pnr` |
+| Full node | | 392,408 cells, 97,709 registers, 116 RAM and register file macros, 115,952 um2, on commit aa15a1b | `make synth` |
 | Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | lines 99.1 % (3,334 of 3,365) and branches 97.2 % (1,952 of 2,008) in total over 86 runs on commit 5a67607; 5 file figures under 90 %; of 595 cover points 547 hit, 40 excluded with reasons and 8 open, each gap listed with its reason (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; all 14 tasks passed, 329 s on 8 cores shared with other runs | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); every proof on a file this release changed (M17, M22, M30, M44, M56) passed again | `make ci` on 08cb0df, `make equiv` |
@@ -318,6 +322,13 @@ reason. None of them makes `make test` fail.
   ends good, and the case is not shown unreachable.
 - LRE copy counts lag the traffic by up to DUP_FORGET and one scrub pass,
   because an entry counts when it leaves the table.
+- At 10 Mb/s from ring port to ring port, the residence mean budget leaves
+  0.02 ns when both crossing shifts sit at their limits of plus or minus
+  0.15 ns and the port clocks are 100 ppm off (specification, Ingress
+  timestamp error). In the layout of `make pnr` the egress start shift less
+  the ingress SFD shift is at most 0.101 ns, which leaves about 0.2 ns. The
+  residence runs simulate the RTL, whose clocks have no trees, so no run
+  measures the shifts.
 - The units of `bnt_node` laid out alone (`make pnr-units`) were last run
   before this release's RTL changes. The whole-node layout is the sign-off
   layout, and the units were not laid out again.
