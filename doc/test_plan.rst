@@ -1118,15 +1118,10 @@ was not run.
        1,000-frame ingress timestamp runs at 100 and 10 Mb/s and from the
        interlink (``ingress_ts_100_long``, ``ingress_ts_10_long``,
        ``ingress_ts_interlink_long``)
-     - the 147 lines on commit 3b52271 of this release: 145 passed, and
-       ``reg_map`` and ``reg_map_rand`` failed on the new assertion that a
-       port speed changes only while the port is disabled, because the test
-       changes the speed in the write that disables or enables the port.
-       The interface now allows that write, and both passed alone after the
-       change. The figures of the README come from this run, among them
-       the residence union of 11 runs (13,680 event messages, max 2.554 ns,
-       mean 0.001 ns) and the 1,000-frame ingress timestamp runs at 100 and
-       10 Mb/s
+     - the 195 lines on commit 0a85bc3 of this release, all passed. The
+       figures of the README come from this run, among them the residence
+       union of 11 runs (13,118 event messages, max 2.570 ns, mean
+       0.009 ns) and the 1,000-frame ingress timestamp runs
    * - ``make seeds``
      - seeds 1001 to 1020 of the eight transmit path lines, ``tc_unit``,
        ``tc_unit_rand``, and the node tests ``basic_danh_rand``,
@@ -1149,24 +1144,21 @@ was not run.
      - see `Mutants`_
    * - ``make synth``
      - the whole node at the slow corner, 384 MHz
-     - met on commit ba0169f, worst +31.9 ps on ``core_clk`` from the
-       time base's residence counter into the servo (390,542 cells,
-       115,770 um2)
+     - met on commit aa15a1b, worst +76.3 ps on ``core_clk`` in the slew
+       window of receive parser B (392,408 cells, 115,952 um2)
    * - ``make pnr``
      - the whole node laid out from one config and the node's SDC, checked
-       at both corners and at the GMII transmit pins, and the routed
-       netlist proved equal to its RTL
-     - passed on commit ad31c98 in 6.5 minutes: worst setup
-       +152.1 ps (WC), worst hold +17.3 ps (BC), 0 router DRC.
-       The same layout on commit 415c501 met every slack but its proof
-       ran out of the checker's 1,800 s budget on a machine at a load
-       average of about 40, where the first run on f9af4cc took 106 s.
-       ``make pnr-units`` was not run on this RTL
+       at both corners, at the GMII transmit pins and for the shift of the
+       timestamp crossings, and the routed netlist proved equal to its RTL
+     - passed on commit aa15a1b in 15 minutes on a shared machine: worst
+       setup +21.8 ps (WC), worst hold +15.1 ps (BC), crossing shifts
+       -14.5 to +130.3 ps, 0 router DRC. ``make pnr-units`` was not run on
+       this RTL
    * - ``make gate`` run ``danh_x``
      - the synthesized netlist from unknown registers through
        ``basic_danh`` with 2 random frames, every control output known in
        every cycle after reset (``dv/gate/bnt_gate_known.sv``)
-     - passed on commit f9af4cc in 41 s
+     - passed on commit aa15a1b in 199 s on a shared machine
    * - ``make gate`` run ``danh``
      - the synthesized netlist from a random two-state start through
        ``basic_danh``, the same self-checks

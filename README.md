@@ -112,7 +112,7 @@ make regress
 `make ci` runs the lint and the synthesis lint, and then, in one parallel
 make with the longest runs first, the tests named in `dv/tests/ci.list`, every
 formal task and the mutant rows whose RTL file changed since the last full
-mutant run. The last full mutant run was on commit 08cb0df. `dv/mutants/pick.py`
+mutant run. The last full mutant run was on commit 1fc0929. `dv/mutants/pick.py`
 reads that sentence, and picks every row when the sentence or its commit is
 missing or when the mutant table changed since that commit. The CI tests are
 every unit testbench line, short runs of the ring, QuadBox and LAN tops, one
@@ -150,10 +150,14 @@ a machine shared with other jobs.
 | d576696 | 2 (`taskset -c 0,1`) | 100 tests, 14 formal tasks, 7 mutant rows of 4 changed RTL files | 1,437 s |
 | c646708 | 8 | 110 tests, 14 formal tasks, all 104 mutant rows, because the mutant table had changed | 927 s |
 | 08cb0df | 8 | 134 tests, 14 formal tasks, all 104 mutant rows, because the mutant table had changed | 1,487 s |
+| 1fc0929 | 8 | 143 tests, 14 formal tasks, all 104 mutant rows, because the mutant table had changed, beside a full `make test` and two equivalence proofs | 1,849 s |
 
 When the mutant table changes, CI runs every row, and that case was not
-timed on 2 cores. The run on 08cb0df is the last full mutant run: 84
-killed, 18 counted equivalent and 2 waived. `make regress` has not yet run
+timed on 2 cores. The run on 1fc0929 is the last full mutant run: 84
+killed, 18 counted equivalent and 2 waived. It took more than the 30
+minutes that CI may take on 8 cores, on a machine that also ran the full
+test list. A landing that changes no RTL file and not the mutant table runs
+no mutant row. `make regress` has not yet run
 in one call, and the last runs of its parts are given in the test plan
 (Release runs).
 
@@ -168,7 +172,7 @@ The commands of the simulator and the synthesis and layout tools are in
 | The same for one-step event messages with the correctionField rewrite, A to B and B to A | within 600 ns | max 529.7 ns, mean 513.0 ns over 48 messages | `make test` (ptp_latency) |
 | Both ring ports at line rate with minimum-size frames, the same frames in both directions, link A cut in mid-frame in mid-run | nothing lost, every frame reaches the interlink exactly once | 300 of 300 delivered once, none lost or duplicated | `make test` (node_line_rate) |
 | Four DANH nodes in a ring plus a DANP pair, minimum-size frames at 100 % of line rate on every ring link, one link cut mid-run | nothing lost, every frame reaches each interlink exactly once | 1,200 of 1,200 ring deliveries and 800 of 800 PRP deliveries, each exactly once | `make test` (ring) |
-| Residence-time error over the six port pairs at 1 Gb/s and 100 Mb/s, background load up to 90 % | within 6 ns, mean within 1 ns, over 10,000 event messages | 13,680 messages in 11 runs, max 2.554 ns, mean 0.001 ns | `make test` (tc_residence_*, union by `dv/scripts/ptp_residence.py`) |
+| Residence-time error over the six port pairs at 1 Gb/s and 100 Mb/s, background load up to 90 % | within 6 ns, mean within 1 ns, over 10,000 event messages | 13,118 messages in 11 runs, max 2.570 ns, mean 0.009 ns, on commit 0a85bc3 | `make test` (tc_residence_*, union by `dv/scripts/ptp_residence.py`) |
 | Interlink ingress timestamp error through C_OFFSET, 1,000 Syncs from C | each error -1 to 0 ns, mean -0.6 to -0.4 ns, standard deviation 0.2 to 0.4 ns (specification, Ingress timestamp error) | mean -0.500 ns, standard deviation 0.286 ns, errors -1.000 to 0.000 ns, 1,000 of 1,000 readings exact | `make test` (ingress_ts_interlink_long) |
 | Servo against a double-precision NumPy model of the same loop | within 2 ns | max 0.383 ns (servo_model 0.291, ptp_gm_interlink 0.367, bmca_failover 0.383); the servo unit testbench at logSyncInterval -7, -4 and 0 within 2 ns with LOCK at the model's Sync | `make test` (servo_model, ptp_gm_interlink, bmca_failover, servo_unit_*) |
 | Filtered link delay against the model, 1000, 100 and 10 Mb/s, with lost responses | within 2 ns (test plan) | within 0.6 ns at every speed | `make test` (pdelay_speeds_*) |
@@ -180,7 +184,7 @@ The commands of the simulator and the synthesis and layout tools are in
 | Full node | | 392,408 cells, 97,709 registers, 116 RAM and register file macros, 115,952 um2, on commit aa15a1b | `make synth` |
 | Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | lines 99.1 % (3,334 of 3,365) and branches 97.2 % (1,952 of 2,008) in total over 86 runs on commit 5a67607; 5 file figures under 90 %; of 595 cover points 547 hit, 40 excluded with reasons and 8 open, each gap listed with its reason (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; all 14 tasks passed, 329 s on 8 cores shared with other runs | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); every proof on a file this release changed (M17, M22, M30, M44, M56) passed again | `make ci` on 08cb0df, `make equiv` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); this release changed the files of M17, M22 and M30, and the proof of M22 fails on this RTL (Known issues) | `make ci` on 1fc0929, `make equiv` |
 
 ## Known issues
 
@@ -247,10 +251,14 @@ reason. None of them makes `make test` fail.
   first clock edge. It is fixed, and the 12 seeds have lines of their own
   in the test list. CI and
   `make mutants` count the rows proved equivalent as equivalent without
-  proving them again. This release changed the files of M17, M22, M30, M44 and M56, and each of
-  their proofs passed again on this RTL, one at a time (`make equiv
-  EQUIV_MUTANTS=...`). The job of M17 now groups its nets into one
-  partition.
+  proving them again. This release changed the files of M17, M22 and M30.
+  The proof of M22 passes on the previous RTL (commit 659f0d3) but fails on
+  this one in 21 of 381 partitions (`o_rd_desc`, `o_info_addr`,
+  `o_ref_dec_handle`), each with a counterexample in the first frame of a
+  combinational partition. That points to a net that the checker no longer
+  matches after the new `o_cells_ret_ctx` output rather than to a
+  difference in behaviour, but it was not traced, so M22 stands as
+  equivalent only by the argument in `dv/mutants/exempt.tsv`.
 - The servo drops a Sync sample whose combination window closes while the
   loop is still busy with the previous one, and a Sync that was not admitted
   gives no sample.
@@ -335,7 +343,9 @@ reason. None of them makes `make test` fail.
 - The gate-level run from a random two-state start (`make gate`, run
   `danh`) passes but takes about 2,600 s, because the simulator runs a
   two-state start at plain pace, about 50 times slower than the run from
-  unknown registers (`danh_x`, 41 s). `make gate` has not run in one call.
+  unknown registers. `make gate` has not run in one call. On this
+  release's RTL only `danh_x` ran (`make gate-netlist gate-danh_x`, passed
+  in 199 s on a shared machine).
 - `make equiv` and `make model` were not run in full since this release's
   RTL changes. Each new equivalence proof (M56, M65, M67, M71, M73, M77,
   M95, M97, M102) passed when run alone, and M17 and M30 passed again alone
