@@ -1401,8 +1401,8 @@ Requests that meet
      - ``o_irq`` follows both one cycle later
    * - MODE write with frames in flight
      - frames decided before the commit finish under their latched mode.
-       Frames decided from the commit on are dropped (MODE_DROP) until the
-       transition ends
+       Stored frames decided from the commit on are dropped (MODE_DROP)
+       until the transition ends
    * - MODE write while BUSY
      - the running transition applies the newest value. No second
        transition starts, and DONE is set once

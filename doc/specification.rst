@@ -1256,15 +1256,15 @@ A residence time is the egress time less the ingress time. Its mean therefore
 moves by the start shift of the egress port less the SFD shift of the ingress
 port from ring to ring, by minus the SFD shift from a ring port to C, and by
 the start shift from C to a ring port. The synchronizers are compensated at
-their mean and the quantization is below 0.1 ps, so apart from the shifts the
-mean keeps only the frequency error of the port clocks. It acts on the two
-receive cycles at ingress, and at egress on the cycles from the start event to
-the SFD-out (7 at 1 Gb/s, 15 at 100 and 10 Mb/s), which are also taken at the
-nominal period. Every shift must lie within -0.15 to 0.15 ns at both corners,
-which the layout checks. The table gives the largest part of the mean from
-each source, with port clocks 100 ppm off, and what is left of the target of
-plus or minus 1 ns. The shifts also widen the error of each message by up to
-0.3 ns.
+their mean and the quantization is below 0.1 ps, so apart from the shifts and
+the rate of the residence counter the mean keeps only the frequency error of
+the port clocks. It acts on the two receive cycles at ingress, and at egress
+on the cycles from the start event to the SFD-out (7 at 1 Gb/s, 15 at 100 and
+10 Mb/s), which are also taken at the nominal period. Every shift must lie
+within -0.15 to 0.15 ns at both corners, which the layout checks. The table
+gives the largest part of the mean from each source, with port clocks
+100 ppm off, and what is left of the target of plus or minus 1 ns. The
+shifts also widen the error of each message by up to 0.3 ns.
 
 .. list-table::
    :header-rows: 1
@@ -1286,6 +1286,13 @@ plus or minus 1 ns. The shifts also widen the error of each message by up to
      - up to 0.15 ns
      - 0.006, 0.060 and 0.60 ns
      - 0.84, 0.79 and 0.25 ns
+
+The table and the residence target assume that the residence counter runs
+at the true rate. It does once the servo is locked, and with SERVO_EN clear
+when TB_ADDEND is set to the actual core period. A rate error of e adds e
+times the residence time to every residence, and so to the mean as well. A
+residence of 50 us, common at 100 Mb/s under heavy background load, is off
+by 1 ns at 20 ppm.
 
 Transmit patch and egress reports
 ---------------------------------
@@ -1460,9 +1467,11 @@ An entry stays taken until its frame is freed, so an egress port that stops
 sending keeps the entries of the copies it has not sent. The PTP share lets
 a port hold at most ``PTP_CTX_COPIES`` store-and-forward copies with an
 entry that have not been read (see `PTP share`_). Apart from these, a port
-keeps the entries of at most three copies:
+keeps the entries of at most four copies:
 
 - its one cut-through copy, on A and B only;
+- the copy that the hold rule parks while that cut-through copy is sent, on
+  A and B only, which keeps its frame without being counted at the port;
 - one copy in its transmit path ahead of the patch stage, because the edit
   stage takes the first word of a copy only when the previous one has left
   it;
@@ -1471,11 +1480,11 @@ keeps the entries of at most three copies:
 
 A copy whose first word waits at the input of the transmit path is still
 being read, because every store-and-forward copy with an entry has at least
-8 words and the output FIFO of the egress queue holds 4. One egress port
-thus keeps at most 11 entries, and two ports that stop sending keep at
-most 22. Besides these and the pre-allocated entry of the generator, at
-least 9 entries remain for the pre-allocated entries of A, B and C and for
-the event messages on their way to the third port.
+8 words and the output FIFO of the egress queue holds 4. A ring egress
+port thus keeps at most 12 entries and C at most 10, and two ports that stop
+sending keep at most 24. Besides these and the pre-allocated entry of the
+generator, at least 7 of the 32 entries remain for the pre-allocated entries
+of A, B and C and for the event messages on their way to the third port.
 
 When the PTP header has been parsed, the entry receives the part of the
 correction that does not depend on the egress:
@@ -2263,14 +2272,24 @@ Messages as master
 
   Each egress port of an own Sync owes an egress report on the Sync's
   context. A report with two_step set makes that port owed a Follow_Up. When
-  the context is freed, the ports still owing a report stop waiting, since
-  their copies were dropped. A Sync goes to the ports in MASTER state when
-  it is requested, less those that still owe a report or a Follow_Up of an
-  earlier Sync. It waits past its interval only while every MASTER port
-  owes. A port whose copy cannot leave, such as an interlink held by the
-  switch, therefore misses Syncs without delaying those of the other ports.
-  SYNC_SENT and ANNOUNCE_SENT count the requests taken by the generator, one
-  per message whatever the number of ports.
+  the context is released, the ports still owing a report stop waiting,
+  because their copies were let go without one. A context is released only
+  after every transmit path has dropped its hold on it, which a path does
+  after its copy's report or when it lets the copy go without one (see
+  Context reuse in `Transparent clock`_). A copy that can still report thus
+  keeps its port owing after its frame was freed. A port owes its Follow_Up
+  until the request for it is loaded into the request register. The request
+  is loaded whatever the port's state by then, and a refusal of the
+  Follow_Up copy changes nothing more.
+
+  A Sync goes to the ports in MASTER state when it is requested, less those
+  that still owe a report or a Follow_Up of an earlier Sync. It waits past
+  its interval only while every MASTER port owes. A port whose copy cannot
+  leave, such as an interlink held by the switch, therefore misses Syncs
+  without delaying those of the other ports. A Sync that falls due while an
+  earlier due Sync still waits is merged with it into one request, and the
+  timer keeps its phase. SYNC_SENT and ANNOUNCE_SENT count the requests
+  taken by the generator, one per message whatever the number of ports.
 
 Frame generator
 ---------------
@@ -2801,7 +2820,7 @@ that is not good is never delivered and never enqueued store-and-forward.
    * - DUP_DELIV_DISCARD
      - deliveries suppressed by a set delivered bit
    * - MODE_DROP
-     - frames decided while a mode transition ran
+     - stored frames decided while a mode transition ran
    * - UNTAGGED_RX
      - good untagged frames on a ring port in an HSR mode
    * - LRE_ERRORS
@@ -2874,10 +2893,10 @@ Mode transition
 
 A write to MODE sets MODE_STATUS.BUSY and clears DONE.
 
-1. Frames whose header is decided while BUSY is high are dropped whole and
-   count MODE_DROP. Their words are still written and then freed, and they
-   take no sequence number. A Follow_Up decided while BUSY is high counts
-   MODE_DROP and still matches its held Sync.
+1. Stored frames whose header is decided while BUSY is high are dropped
+   whole and count MODE_DROP. Their words are still written and then freed,
+   and they take no sequence number. A Follow_Up decided while BUSY is high
+   counts MODE_DROP and still matches its held Sync.
 2. Frames decided before the write finish under their latched mode.
 3. When every such frame has passed its end-of-frame commit, the duplicate
    table and the proxy node table are flushed.
@@ -2948,22 +2967,23 @@ registers 16 ns, preamble and SFD 64 ns. That is about 437 ns. An HSR-tagged
 PTP message is decided at word 3, which adds 64 ns (about 501 ns).
 
 The receive and transmit event synchronizers each add at most 1.3 ns after
-mean compensation, and timestamp quantization is below 0.1 ns. The shifts
-of the event crossings add at most 0.3 ns in the layout (see `Ingress
-timestamp error`_), so the residence error is within 3.0 ns against the 6 ns
-target.
+mean compensation, and timestamp quantization is below 0.1 ns. In the
+layout the shifts of the event crossings add at most 0.3 ns, and port
+clocks 100 ppm off add up to 0.68 ns at 10 Mb/s from ring to ring (see
+`Ingress timestamp error`_). The residence error is therefore within 3.7 ns
+against the 6 ns target, with the residence counter at the true rate.
 
 A slave's time error comes from the correction of the Syncs on its path.
 Each transparent clock adds at most 6 ns of residence error (the target
 above) and the filtered link delay of its ingress link at most 2 ns. A ring
 of four nodes puts at most three transparent clocks between a grandmaster
 behind one node's interlink and another node, which gives 24 ns. The
-slave's own ingress timestamp adds 1.4 ns and the fixed-point loop at most
-2 ns against the exact loop, about 27 ns in all, so we set the bound at
-30 ns. A combined offset averages the errors of its paths and is never
-worse than the worst of them. A pulse rises at the first core clock edge
-at which the time of day has reached its instant, so it can be up to one
-cycle (2.6 ns) later than the time of day alone would give.
+slave's own ingress timestamp adds 1.45 ns with its SFD shift, and the
+fixed-point loop at most 2 ns against the exact loop, about 27 ns in all,
+so we set the bound at 30 ns. A combined offset averages the errors of its
+paths and is never worse than the worst of them. A pulse rises at the first
+core clock edge at which the time of day has reached its instant, so it can
+be up to one cycle (2.6 ns) later than the time of day alone would give.
 
 The bound holds while LOCK is set, from 32 Sync intervals after it was set,
 and so not in holdover. It leaves out the grandmaster's own timestamp error
