@@ -33,6 +33,15 @@ those sections (DR-43 to DR-57). Where a row has no fix, it says why, and
 the limits it leaves stand in the specification and the README's known
 issues.
 
+DR-58 to DR-64 were not found by a review. Tests and a probe found them on
+the RTL. DR-58, DR-59, DR-63 and DR-64 changed sections of the
+specification, and the other three were faults of the RTL or of an
+assertion against text that already held. The four changed parts (the own
+Syncs of the BMCA, the limit of PTP copies with a context, the bad one-word
+frame that is not stored and the bound on the shift of the timestamp
+crossings) were then reviewed by a reviewer who saw only the requirements
+and the two specifications (DR-65 to DR-71).
+
 Each row names the tests, models and runs of the Bitternut-HSR test plan
 that cover it, by the names used there. A name marked planned has no test
 yet.
@@ -558,4 +567,118 @@ yet.
      - low
      - None: the port limit is a per-port limit, not the cell budget, and
        keeping its rule keeps every port limit as it was.
+     - none
+   * - DR-58
+     - A held interlink (``m_axis`` ``tready`` low, or C disabled with
+       copies queued) held every own Sync, because the next Sync waited for
+       the report of every port.
+     - high
+     - A port that owes a report or a Follow_Up is left out of the next own
+       Sync, which waits only while every MASTER port owes.
+     - ``held_interlink``, ``held_ring_egress``
+   * - DR-59
+     - A held egress port kept the transparent clock contexts of all its
+       queued event copies, so the table ran full and every event message
+       of every port was dropped with CTX_FULL.
+     - high
+     - At most ``PTP_CTX_COPIES`` (8) store-and-forward PTP copies with a
+       context wait at each egress port, so the entries a port keeps are
+       bounded.
+     - ``held_interlink``, ``held_ring_egress``, ``tc_ctx_full``,
+       ``bqm_unit``
+   * - DR-60
+     - ``rx_er`` on a preamble or SFD byte was ignored, so the frame counted
+       RX_GOOD and was delivered.
+     - medium
+     - ``rx_er`` counts from the first preamble byte.
+     - ``rx_er_preamble``
+   * - DR-61
+     - MODE_STATUS read BUSY and DONE both clear for one cycle at the end of
+       a transition.
+     - low
+     - BUSY reads 1 through the done strobe, so BUSY, DONE and ACTIVE_MODE
+       change at one edge.
+     - ``mode_status_poll``, ``regs_unit``
+   * - DR-62
+     - The SFD pairing assertion rejected the shortest legal gap after a
+       runt with one preamble byte, whose successor's SFD event reaches the
+       queue first.
+     - low (assertion only)
+     - The assertion checks that the paired entry is the oldest.
+     - ``sfd_min_gap``
+   * - DR-63
+     - The SFD and transmit start crossings had no bound on their shift,
+       which moves every timestamp of a port.
+     - medium
+     - The shift, clock latency included, is bounded to 0.15 ns either way,
+       and the layout reports and checks it at both corners.
+     - ``make pnr``
+   * - DR-64
+     - One-word runts at the shortest gap on both ring ports at 1 Gb/s
+       needed a cell per frame, more than the link slot hands out, so a
+       buffer writer stalled, the receive crossing of B overflowed and
+       RX_TS_MISMATCH climbed.
+     - high
+     - A bad frame that ends in its first word is not stored.
+     - ``runt_flood``
+   * - DR-65
+     - An own Sync's wait for a port's report ended when its context was
+       freed. A short copy can be read whole and its frame freed before the
+       MAC starts it, so the port stopped owing while its report, and with
+       TWO_STEP its Follow_Up, could still come.
+     - medium
+     - The wait ends at the release of the context, after every transmit
+       path's hold and report (Context reuse), so a copy that can still
+       report keeps its port owing.
+     - ``held_interlink``, ``bmca_master``
+   * - DR-66
+     - Nothing said when a port stops owing a Follow_Up, so a refused
+       Follow_Up copy could leave its port owing for ever. Nor did it say
+       whether Syncs that fall due while one waits merge or queue.
+     - low
+     - A port owes a Follow_Up until its request is loaded, whatever the
+       port's state then. A Sync that falls due while one waits merges with
+       it, and the timer keeps its phase.
+     - ``bmca_master``
+   * - DR-67
+     - The bound on the context entries of a port that stops sending left
+       out the copy that the hold rule parks, so A or B can keep 12 entries
+       and two ring ports 24, not 11 and 22.
+     - low
+     - The parked copy is in the bound. A and B keep at most 12 entries, C
+       10 and two ports 24, and at least 7 remain.
+     - none (``tc_ctx_full`` has no parked copy)
+   * - DR-68
+     - A bad frame that ends in its first word counts no MODE_DROP, but Mode
+       transition, the MODE_DROP row and the interface row for a MODE write
+       said that every frame decided during a transition counts MODE_DROP
+       and is written.
+     - low
+     - Those three now speak of stored frames, and Frame life alone states
+       that the frame is not stored.
+     - none
+   * - DR-69
+     - The budget of the residence mean left out the rate of the residence
+       counter. A rate error of e adds e times the residence to every
+       residence, and at 20 ppm a 55 us residence under load at 100 Mb/s is
+       off by 1.1 ns.
+     - medium
+     - The term is in the budget, and the target assumes the counter at the
+       true rate (servo locked, or TB_ADDEND set to the actual core period).
+     - none
+   * - DR-70
+     - At 10 Mb/s ring to ring the budget leaves 0.02 ns of the mean
+       target, about two standard errors of a mean over 10,000 messages
+       (0.011 ns). A layout at the shift limits with port clocks 100 ppm off
+       would measure a mean above 1 ns in about 3% of runs.
+     - low
+     - None in the specification. The margin is listed as a known issue.
+     - none
+   * - DR-71
+     - Budgets kept a residence error within 3.0 ns and a slave ingress
+       timestamp of 1.4 ns, without the port clocks (up to 0.68 ns at
+       10 Mb/s ring to ring) and the SFD shift.
+     - low
+     - Budgets give 3.7 ns at 10 Mb/s and 1.45 ns. The slave total stays
+       about 27 ns.
      - none
