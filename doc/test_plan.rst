@@ -1169,11 +1169,11 @@ was not run.
    * - ``make equiv``
      - every equivalence proof of the mutant table from scratch in its own
        build folder
-     - not run in full on this release's RTL. Every proof whose file this
-       release changed passed again, one at a time with ``make equiv
-       EQUIV_MUTANTS=...``: M44, M22, M56 (15 s), M30 (16 minutes, 2,240
-       partitions) and M17 (25 minutes), whose job now groups its nets
-       into one partition
+     - not run in full on this release's RTL. Of the proofs whose file
+       this release changed, M30 (about 2 minutes) and M17 (16 minutes)
+       passed again on commit 0a85bc3 with ``make equiv
+       EQUIV_MUTANTS=...``. M22 passes on commit 659f0d3 and fails on this
+       RTL in 21 of 381 partitions, which the README lists
    * - ``make model``
      - the two Murphi models
      - not run since the RTL changes of this release

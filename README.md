@@ -184,7 +184,7 @@ The commands of the simulator and the synthesis and layout tools are in
 | Full node | | 392,408 cells, 97,709 registers, 116 RAM and register file macros, 115,952 um2, on commit aa15a1b | `make synth` |
 | Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | lines 99.1 % (3,334 of 3,365) and branches 97.2 % (1,952 of 2,008) in total over 86 runs on commit 5a67607; 5 file figures under 90 %; of 595 cover points 547 hit, 40 excluded with reasons and 8 open, each gap listed with its reason (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; all 14 tasks passed, 329 s on 8 cores shared with other runs | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); this release changed the files of M17, M22 and M30, and the proof of M22 fails on this RTL (Known issues) | `make ci` on 1fc0929, `make equiv` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); this release changed the files of M17, M22 and M30: the proofs of M17 and M30 passed again on this RTL, and that of M22 fails (Known issues) | `make ci` on 1fc0929, `make equiv` |
 
 ## Known issues
 
@@ -347,9 +347,11 @@ reason. None of them makes `make test` fail.
   release's RTL only `danh_x` ran (`make gate-netlist gate-danh_x`, passed
   in 199 s on a shared machine).
 - `make equiv` and `make model` were not run in full since this release's
-  RTL changes. Each new equivalence proof (M56, M65, M67, M71, M73, M77,
-  M95, M97, M102) passed when run alone, and M17 and M30 passed again alone
-  on this RTL. The control runs with a real difference were made for M65,
+  RTL changes. Each new equivalence proof of the previous release (M56, M65,
+  M67, M71, M73, M77, M95, M97, M102) passed when run alone, and on this
+  release's RTL M30 and M17 passed again alone (`make equiv
+  EQUIV_MUTANTS="M30 M17"`, about 2 and 16 minutes) while M22 fails as
+  listed above. The control runs with a real difference were made for M65,
   M67, M95 and M97, and for the grouped job of M17.
 - `make coverage` does not yet meet its own rules everywhere, and lists each
   gap with its reason in `dv/coverage/open.tsv`, so the target fails only on
