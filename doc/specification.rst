@@ -1040,8 +1040,8 @@ The timeout acts on the readers only. The writer keeps writing, and the
 frame completes normally and is judged by its own end status, so the
 timeout does not by itself make the frame RX_TRUNC. Its store-and-forward
 copies and its delivery are decided at its end as for any other frame. An
-egress whose cut-through copy the timeout ended then gets a
-store-and-forward copy if the frame is good and its forwarded bit is clear.
+egress whose cut-through copy the timeout ended gets no other copy of that
+frame.
 A link cut or a receive reset also ends the frame as truncated, through its
 own end status. The egress MAC often runs dry before the stall time and
 aborts on underrun.
