@@ -327,6 +327,10 @@ module bnt_node
   egress_report_t          [   NUM_EGRESS-1:0]                      report;
   logic                    [   NUM_EGRESS-1:0]                      report_owed;
   logic                    [   NUM_EGRESS-1:0][PTP_CTX_ENTRIES-1:0] ctx_hold;
+  logic                    [   NUM_EGRESS-1:0][PTP_CTX_ENTRIES-1:0] ctx_lost;
+  logic                    [   NUM_EGRESS-1:0][PTP_CTX_ENTRIES-1:0] ctx_skip;
+  logic                    [   NUM_EGRESS-1:0][PTP_CTX_ENTRIES-1:0] buf_ctx_lost;
+  logic                    [   NUM_EGRESS-1:0][PTP_CTX_ENTRIES-1:0] path_ctx_lost;
   logic                    [  NUM_GEN_REQ-1:0]                      gen_valid;
   logic                    [  NUM_GEN_REQ-1:0]                      gen_ready;
   gen_req_t                [  NUM_GEN_REQ-1:0]                      gen_req;
@@ -374,6 +378,7 @@ module bnt_node
       .o_rd_desc          (rd_desc),
       .i_egress_flush     (egress_flush),
       .o_tail_drop        (tail_drop),
+      .o_ctx_lost         (buf_ctx_lost),
       .o_adm_drop         (adm_drop),
       .o_frame_free       (frame_free),
       .o_frame_free_handle(frame_free_handle),
@@ -455,8 +460,12 @@ module bnt_node
       .i_proxy_index   (proxy_index),
       .o_proxy_valid   (proxy_valid),
       .o_proxy_mac     (proxy_mac),
-      .o_proxy_count   (proxy_count)
+      .o_proxy_count   (proxy_count),
+      .o_ctx_skip      (ctx_skip)
   );
+
+  // Copies of own event messages that a port loses without an egress report
+  assign ctx_lost = ctx_skip | buf_ctx_lost | path_ctx_lost;
 
   // ---------------------------------------------------------------------------
   // TRANSPARENT CLOCK, PEER DELAY AND FRAME GENERATOR
@@ -557,6 +566,7 @@ module bnt_node
       .i_report        (report),
       .i_ctx_free_valid(ctx_free_valid),
       .i_ctx_free      (ctx_free),
+      .i_ctx_lost      (ctx_lost),
       .o_ev            (bmca_ev)
   );
 
@@ -693,6 +703,7 @@ module bnt_node
         .o_report      (report[port]),
         .o_report_owed (report_owed[port]),
         .o_ctx_hold    (ctx_hold[port]),
+        .o_ctx_lost    (path_ctx_lost[port]),
         .o_cut_end     (cut_end[port]),
         .o_cut_end_bad (cut_end_bad[port]),
         .o_cut_end_sa  (cut_end_sa[port]),

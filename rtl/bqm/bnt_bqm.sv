@@ -32,6 +32,7 @@ module bnt_bqm
     output tx_desc_t          [ NUM_EGRESS-1:0] o_rd_desc,
     input  logic              [ NUM_EGRESS-1:0] i_egress_flush,
     output logic              [ NUM_EGRESS-1:0] o_tail_drop,
+    output logic              [ NUM_EGRESS-1:0][PTP_CTX_ENTRIES-1:0] o_ctx_lost,
     output logic              [NUM_INGRESS-1:0] o_adm_drop,
     output logic                                o_frame_free,
     output handle_t                             o_frame_free_handle,
@@ -86,6 +87,8 @@ module bnt_bqm
   logic [NUM_EGRESS-1:0] sup_done;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_EGRESS-1:0] flush_drop;
+  logic [NUM_EGRESS-1:0] flush_ctx_valid;
+  ptp_ctx_t [NUM_EGRESS-1:0] flush_ctx;
   logic [NUM_EGRESS-1:0] busy;
 
   // reservations
@@ -263,6 +266,8 @@ module bnt_bqm
         .o_cells_ret_ctx  (cells_ret_ctx[p]),
         .o_sup_done       (sup_done[p]),
         .o_flush_drop     (flush_drop[p]),
+        .o_flush_ctx_valid(flush_ctx_valid[p]),
+        .o_flush_ctx      (flush_ctx[p]),
         .o_busy           (busy[p]),
         .o_rd_word        (o_rd_word[p]),
         .o_rd_valid       (o_rd_valid[p]),
@@ -640,6 +645,54 @@ module bnt_bqm
       rsv_drop_port_r <= i_rsv_req.port;
       for (int p = 0; p < NUM_EGRESS; p++) begin
         drop_pend_r[p] <= drop_pend_r[p] + drop_events[p] - DROP_W'(o_tail_drop[p]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // COPIES LOST WITH A CONTEXT
+  // ---------------------------------------------------------------------------
+  // Entries of PTP copies that will never leave: refused at their reservation, given
+  // back, or dropped by a flush. A port owing the report of an own Sync stops waiting
+  // on it at once, instead of at the entry's release, which waits for every copy.
+  logic                      refused_ctx_valid_r;
+  ptp_ctx_t                  refused_ctx_r;
+  logic                      given_valid_r;
+  port_e                     given_port_r;
+  ptp_ctx_t                  given_ctx_r;
+  logic     [NUM_EGRESS-1:0] flushed_valid_r;
+  ptp_ctx_t [NUM_EGRESS-1:0] flushed_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refused_ctx_valid_r <= 1'b0;
+      given_valid_r       <= 1'b0;
+      flushed_valid_r     <= '0;
+    end else begin
+      refused_ctx_valid_r <= i_rsv_valid && i_rsv_req.desc.ctx_valid;
+      given_valid_r       <= give_back && open_entry.req.desc.ctx_valid;
+      flushed_valid_r     <= flush_ctx_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    refused_ctx_r <= i_rsv_req.desc.ctx;
+    given_port_r  <= open_entry.req.port;
+    given_ctx_r   <= open_entry.req.desc.ctx;
+    flushed_ctx_r <= flush_ctx;
+  end
+
+  always_comb begin
+    o_ctx_lost = '0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      if (rsv_done_r && !rsv_ok_r && refused_ctx_valid_r && (rsv_drop_port_r == port_e'(p))) begin
+        o_ctx_lost[p][refused_ctx_r] = 1'b1;
+      end
+      if (given_valid_r && (given_port_r == port_e'(p))) begin
+        o_ctx_lost[p][given_ctx_r] = 1'b1;
+      end
+      if (flushed_valid_r[p]) begin
+        o_ctx_lost[p][flushed_ctx_r[p]] = 1'b1;
       end
     end
   end

@@ -43,6 +43,8 @@ module bnt_egress_queue
     output logic                                       o_cells_ret_ctx,
     output logic                                       o_sup_done,
     output logic                                       o_flush_drop,
+    output logic                                       o_flush_ctx_valid,  // dropped copy had a context
+    output ptp_ctx_t                                   o_flush_ctx,
     output logic                                       o_busy,
     // transmit side
     output tx_word_t                                   o_rd_word,
@@ -488,6 +490,8 @@ module bnt_egress_queue
       o_cells_ret_sup   = is_sup_copy(desc_rdata.cls, desc_rdata.in_port, port_e'(PORT));
       o_cells_ret_ctx   = is_ctx_copy(desc_rdata.cls, desc_rdata.ctx_valid, desc_rdata.cut);
     end
+    o_flush_ctx_valid = deq_wait_r && deq_drop_r && desc_rdata.ctx_valid;
+    o_flush_ctx       = desc_rdata.ctx;
     o_sup_done = (finish && is_own_sup(desc_r.cls, desc_r.in_port)) ||
         (deq_wait_r && deq_drop_r && is_own_sup(desc_rdata.cls, desc_rdata.in_port));
     o_busy = (rd_state_r != RD_IDLE) || issue_r || push_r || (out_count != '0) || deq_wait_r ||

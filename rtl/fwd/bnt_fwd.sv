@@ -63,7 +63,8 @@ module bnt_fwd
     input  logic       [PROXY_INDEX_W-1:0]            i_proxy_index,
     output logic                                      o_proxy_valid,
     output logic       [        MAC_W-1:0]            o_proxy_mac,
-    output logic       [PROXY_COUNT_W-1:0]            o_proxy_count
+    output logic       [PROXY_COUNT_W-1:0]            o_proxy_count,
+    output logic       [   NUM_EGRESS-1:0][PTP_CTX_ENTRIES-1:0] o_ctx_skip  // own copies not made
 );
 
   localparam int NUM_IN = NUM_INGRESS;  // A, B, C and the local generator
@@ -203,6 +204,9 @@ module bnt_fwd
   ptp_ctx_t [    NUM_IN-1:0]            eof_ctx;
   nt_note_t [    NUM_IN-1:0]            nt_note;
   logic     [    NUM_IN-1:0]            nt_note_valid;
+  logic     [    NUM_IN-1:0]            skip_valid;
+  egress_mask_t [NUM_IN-1:0]            skip_egress;
+  ptp_ctx_t [    NUM_IN-1:0]            skip_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic     [    NUM_IN-1:0]            sa_proxy;
   logic     [    NUM_IN-1:0]            da_proxy;
@@ -271,8 +275,21 @@ module bnt_fwd
         .o_mode_drop     (mode_drop[p]),
         .o_untagged      (untagged[p]),
         .o_nt_note_valid (nt_note_valid[p]),
-        .o_nt_note       (nt_note[p])
+        .o_nt_note       (nt_note[p]),
+        .o_skip_valid    (skip_valid[p]),
+        .o_skip_egress   (skip_egress[p]),
+        .o_skip_ctx      (skip_ctx[p])
     );
+  end
+
+  // Only local frames carry an egress mask to keep to.
+  always_comb begin
+    o_ctx_skip = '0;
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      if (skip_valid[PORT_LOCAL] && skip_egress[PORT_LOCAL][p]) begin
+        o_ctx_skip[p][skip_ctx[PORT_LOCAL]] = 1'b1;
+      end
+    end
   end
 
   assign o_own_drop      = own_drop[NUM_EGRESS-1:0];

@@ -53,7 +53,10 @@ module bnt_fwd_port
     output logic                       o_mode_drop,
     output logic                       o_untagged,
     output logic                       o_nt_note_valid,
-    output nt_note_t                   o_nt_note
+    output nt_note_t                   o_nt_note,
+    output logic                       o_skip_valid,      // local frame with a context
+    output egress_mask_t               o_skip_egress,     // asked-for ports that get no copy
+    output ptp_ctx_t                   o_skip_ctx
 );
 
   localparam bit RING = (PORT == PORT_A) || (PORT == PORT_B);
@@ -538,6 +541,35 @@ module bnt_fwd_port
       o_eof_ctx   <= eof_ctx.ctx;
     end
   end
+
+  // COPIES NOT MADE
+  // A local frame with a context names the ports its egress mask asked for but its
+  // event leaves out, because the frame is not live or the port went down. Their
+  // owed reports would otherwise wait for the entry's release.
+  logic         skip_valid_r;
+  egress_mask_t skip_egress_r;
+  ptp_ctx_t     skip_ctx_r;
+  egress_mask_t made;
+
+  assign made = live ? {i_cfg.port_en[2], link_b, link_a} : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skip_valid_r <= 1'b0;
+    end else begin
+      skip_valid_r <= LOCAL && eof_take && !local_split_r && eof_ctx.ctx_valid
+          && ((eof_ctx.egress & ~made) != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    skip_egress_r <= eof_ctx.egress & ~made;
+    skip_ctx_r    <= eof_ctx.ctx;
+  end
+
+  assign o_skip_valid  = skip_valid_r;
+  assign o_skip_egress = skip_egress_r;
+  assign o_skip_ctx    = skip_ctx_r;
 
   // NODE TABLE NOTE
   // Frames dropped after the decision (mode transition, duplicate, admission) are

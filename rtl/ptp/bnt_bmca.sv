@@ -29,6 +29,7 @@ module bnt_bmca
     input  egress_report_t [NUM_EGRESS-1:0] i_report,
     input  logic                            i_ctx_free_valid,
     input  ptp_ctx_t                        i_ctx_free,
+    input  logic [NUM_EGRESS-1:0][PTP_CTX_ENTRIES-1:0] i_ctx_lost,  // copies let go without a report
     output bmca_ev_t                        o_ev
 );
 
@@ -203,6 +204,7 @@ module bnt_bmca
       .i_report              (i_report),
       .i_ctx_free_valid      (i_ctx_free_valid),
       .i_ctx_free            (i_ctx_free),
+      .i_ctx_lost            (i_ctx_lost),
       .o_sync_sent           (sync_sent),
       .o_announce_sent       (announce_sent)
   );

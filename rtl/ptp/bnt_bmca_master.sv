@@ -28,6 +28,7 @@ module bnt_bmca_master
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            i_ctx_free_valid,
     input  ptp_ctx_t                        i_ctx_free,
+    input  logic [NUM_EGRESS-1:0][PTP_CTX_ENTRIES-1:0] i_ctx_lost,  // copies let go without a report
     output logic                            o_sync_sent,
     output logic                            o_announce_sent
 );
@@ -178,10 +179,11 @@ module bnt_bmca_master
   // OWN SYNC AND ITS REPORTS
   // ---------------------------------------------------------------------------
   // Every egress port of an own Sync owes a report on its context. A two-step report
-  // makes that port owed a Follow_Up with the egress time of day. The context's release
-  // ends the wait of the ports still owing it, since their copies were dropped. Each port
-  // keeps the context and fields of the Sync it got, because later Syncs may have gone to
-  // the other ports only.
+  // makes that port owed a Follow_Up with the egress time of day. A port whose copy is
+  // let go without a report stops owing at once, because the context's release waits for
+  // every copy of the frame, also one held on the interlink. The release still ends any
+  // wait left. Each port keeps the context and fields of the Sync it got, because later
+  // Syncs may have gone to the other ports only.
   logic         [     SEQ_W-1:0] sync_seq_r;
   logic         [     SEQ_W-1:0] announce_seq_r;
   sync_fields_t                  sync_fields;  // of the Sync loaded now
@@ -189,6 +191,7 @@ module bnt_bmca_master
   ptp_ctx_t     [NUM_EGRESS-1:0] ctx_r;
   tod_t         [NUM_EGRESS-1:0] fu_tod_r;
   egress_mask_t                  report_hit;
+  egress_mask_t                  lost;
   egress_mask_t                  freed;
   logic                          sync_accept;
   gen_req_t                      req_r;
@@ -203,6 +206,7 @@ module bnt_bmca_master
   always_comb begin
     for (int p = 0; p < NUM_EGRESS; p++) begin
       report_hit[p] = i_report_valid[p] && wait_r[p] && i_report[p].ctx == ctx_r[p];
+      lost[p]       = wait_r[p] && i_ctx_lost[p][ctx_r[p]];
       freed[p]      = i_ctx_free_valid && wait_r[p] && i_ctx_free == ctx_r[p];
     end
   end
@@ -223,7 +227,7 @@ module bnt_bmca_master
       for (int p = 0; p < NUM_EGRESS; p++) begin
         if (sync_accept && req_r.egress[p]) begin
           wait_r[p] <= 1'b1;
-        end else if (freed[p] || report_hit[p]) begin
+        end else if (freed[p] || report_hit[p] || lost[p]) begin
           wait_r[p] <= 1'b0;
         end
         if (report_hit[p] && i_report[p].two_step) begin
@@ -377,6 +381,10 @@ module bnt_bmca_master
         sync_accept && req_r.egress[p]
     ))
     else $error("port %0d owes a report of a Sync that did not go to it", p);
+
+    a_lost_not_reported :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lost[p] && report_hit[p]))
+    else $error("port %0d lost and reported its copy of an own Sync at once", p);
 
     a_owed_context :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[p] |-> ctx_r[p] == got_ctx_r[p])

@@ -25,7 +25,9 @@ module bnt_tx_patch
     input  logic           i_mac_active,    // else every frame in the MAC is lost
     output logic           o_report_valid,
     output egress_report_t o_report,
-    output logic           o_report_owed    // a report is owed for the copy of i_desc.ctx
+    output logic           o_report_owed,   // a report is owed for the copy of i_desc.ctx
+    output logic           o_lost_valid,    // a copy with a context was let go without a report
+    output ptp_ctx_t       o_lost_ctx
 );
 
   localparam int IDX_W = 4;  // output word index, saturating
@@ -357,6 +359,30 @@ module bnt_tx_patch
   assign o_report_owed  = owed_r;
 
   // ---------------------------------------------------------------------------
+  // COPY LET GO
+  // ---------------------------------------------------------------------------
+  // A copy with a context that will never report: the MAC was closed at its first word,
+  // or it was dropped while owed. Copies of an own Sync are told to the BMCA master.
+  logic     lost_valid_r;
+  ptp_ctx_t lost_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_valid_r <= 1'b0;
+    end else begin
+      lost_valid_r <= (owed_r && dropped && !report_now)
+          || (sof_fire && i_desc.ctx_valid && !i_mac_open);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lost_ctx_r <= sof_fire ? i_desc.ctx : ctx_r;
+  end
+
+  assign o_lost_valid = lost_valid_r;
+  assign o_lost_ctx   = lost_ctx_r;
+
+  // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
@@ -395,6 +421,8 @@ module bnt_tx_patch
   a_report_ctx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_report_valid |-> o_report.ctx == ctx_r && o_report.port == PORT);
+  a_lost_or_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_lost_valid && o_report_valid));
   a_patch_ctx_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> $past(
       i_desc.ctx

@@ -29,6 +29,7 @@ module bnt_tx_path
     output egress_report_t             o_report,
     output logic                       o_report_owed,   // a report is owed for o_patch_ctx
     output logic [PTP_CTX_ENTRIES-1:0] o_ctx_hold,      // entries a copy here can still report
+    output logic [PTP_CTX_ENTRIES-1:0] o_ctx_lost,      // entry of a copy let go without a report
     output logic                       o_cut_end,       // a cut-through copy left the path
     output logic                       o_cut_end_bad,
     output logic           [MAC_W-1:0] o_cut_end_sa,
@@ -88,9 +89,11 @@ module bnt_tx_path
   // ---------------------------------------------------------------------------
   // PTP PATCH
   // ---------------------------------------------------------------------------
-  logic    event_valid;
-  logic    event_start;
-  tstamp_t event_ts;
+  logic     event_valid;
+  logic     event_start;
+  tstamp_t  event_ts;
+  logic     lost_valid;
+  ptp_ctx_t lost_ctx;
 
   bnt_tx_patch #(
       .PORT(PORT)
@@ -113,7 +116,9 @@ module bnt_tx_path
       .i_mac_active  (i_mac_active),
       .o_report_valid(o_report_valid),
       .o_report      (o_report),
-      .o_report_owed (o_report_owed)
+      .o_report_owed (o_report_owed),
+      .o_lost_valid  (lost_valid),
+      .o_lost_ctx    (lost_ctx)
   );
 
   // The transparent clock answers a few cycles later for the frame at the edit output.
@@ -176,6 +181,13 @@ module bnt_tx_path
     if (in_sof) begin
       hold_flag_r[hold_tail] <= i_desc.ctx_valid;
       hold_ctx_r[hold_tail]  <= i_desc.ctx;
+    end
+  end
+
+  always_comb begin
+    o_ctx_lost = '0;
+    if (lost_valid) begin
+      o_ctx_lost[lost_ctx] = 1'b1;
     end
   end
 
