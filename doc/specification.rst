@@ -2271,16 +2271,24 @@ Messages as master
   stepsRemoved one more than in Ebest.
 
   Each egress port of an own Sync owes an egress report on the Sync's
-  context. A report with two_step set makes that port owed a Follow_Up. When
-  the context is released, the ports still owing a report stop waiting,
-  because their copies were let go without one. A context is released only
-  after every transmit path has dropped its hold on it, which a path does
-  after its copy's report or when it lets the copy go without one (see
-  Context reuse in `Transparent clock`_). A copy that can still report thus
-  keeps its port owing after its frame was freed. A port owes its Follow_Up
-  until the request for it is loaded into the request register. The request
-  is loaded whatever the port's state by then, and a refusal of the
-  Follow_Up copy changes nothing more.
+  context. A report with two_step set makes that port owed a Follow_Up. A
+  port whose copy is let go without a report stops owing as soon as the unit
+  that lets it go names the copy's context and port to the BMCA:
+
+  - the forwarding engine, for a copy that the frame's end leaves out
+    (frame not live, or the port's link down or the port disabled by then),
+  - the buffer, for a copy refused at its reservation, given back, or
+    dropped from its queue by a flush,
+  - the transmit path, for a copy that its patch stage lets go (see Context
+    reuse in `Transparent clock`_).
+
+  A port thus owes only while its own copy can still leave, and a copy
+  waiting on another port, such as a held interlink, does not keep it
+  owing. A copy that can still report keeps its port owing even after its
+  frame was freed. The release of the context also ends any wait left. A
+  port owes its Follow_Up until the request for it is loaded into the
+  request register. The request is loaded whatever the port's state by
+  then, and a refusal of the Follow_Up copy changes nothing more.
 
   A Sync goes to the ports in MASTER state when it is requested, less those
   that still owe a report or a Follow_Up of an earlier Sync. It waits past

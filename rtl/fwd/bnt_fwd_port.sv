@@ -543,27 +543,32 @@ module bnt_fwd_port
   end
 
   // COPIES NOT MADE
-  // A local frame with a context names the ports its egress mask asked for but its
-  // event leaves out, because the frame is not live or the port went down. Their
-  // owed reports would otherwise wait for the entry's release.
+  // An admitted local frame with a context names the ports its egress mask asked for
+  // but its events leave out, because the frame is not live or the port went down.
+  // Their owed reports would otherwise wait for the entry's release. A split frame
+  // decides A and B at its first take and C at its second. A frame that was not
+  // admitted has given its entry back at its header already, so it names none.
   logic         skip_valid_r;
   egress_mask_t skip_egress_r;
   ptp_ctx_t     skip_ctx_r;
   egress_mask_t made;
+  egress_mask_t decided;
+  egress_mask_t skip;
 
   assign made = live ? {i_cfg.port_en[2], link_b, link_a} : '0;
+  assign decided = local_first ? 3'b011 : (local_split_r ? 3'b100 : 3'b111);
+  assign skip = eof_ctx.egress & decided & ~made;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       skip_valid_r <= 1'b0;
     end else begin
-      skip_valid_r <= LOCAL && eof_take && !local_split_r && eof_ctx.ctx_valid
-          && ((eof_ctx.egress & ~made) != '0);
+      skip_valid_r <= LOCAL && eof_take && eof_ctx.admit && eof_ctx.ctx_valid && (skip != '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    skip_egress_r <= eof_ctx.egress & ~made;
+    skip_egress_r <= skip;
     skip_ctx_r    <= eof_ctx.ctx;
   end
 

@@ -313,11 +313,6 @@ reason. None of them makes `make test` fail.
   port may already hold `PTP_CTX_COPIES` such copies. The residence runs
   send event messages far faster than the PTP share is sized for, so some of
   their copies are refused there and fewer messages are checked.
-- A port whose copy of an own Sync is dropped while the same Sync's copy to
-  a held port waits keeps owing its report until the held copy leaves or
-  the context is freed, because the BMCA master learns of a dropped copy only
-  through the context's release. Its own Syncs stop for that time. No test
-  drops a copy of an own Sync while another port is held.
 - The testbench flushes the LRE counts with a MODE write only when the model
   says an entry still holds copies, so a difference between the model and
   the design over where a copy sits shows as a lost count.
