@@ -40,7 +40,8 @@ assertion against text that already held. The four changed parts (the own
 Syncs of the BMCA, the limit of PTP copies with a context, the bad one-word
 frame that is not stored and the bound on the shift of the timestamp
 crossings) were then reviewed by a reviewer who saw only the requirements
-and the two specifications (DR-65 to DR-71).
+and the two specifications (DR-65 to DR-71). DR-72 was found on the RTL
+after that review.
 
 Each row names the tests, models and runs of the Bitternut-HSR test plan
 that cover it, by the names used there. A name marked planned has no test
@@ -682,3 +683,13 @@ yet.
      - Budgets give 3.7 ns at 10 Mb/s and 1.45 ns. The slave total stays
        about 27 ns.
      - none
+   * - DR-72
+     - A port whose copy of an own Sync was refused at the buffer, flushed
+       or let go in its transmit path kept owing its report until the
+       context was released, and the release waited for the copy to a held
+       interlink. The port got no own Sync while the interlink was held.
+     - high
+     - The forwarding engine, the buffer and the transmit path name every
+       copy they let go without a report, and the port stops owing at once.
+     - ``held_refused_sync``, ``held_tx_reset_sync``, ``bqm_unit``,
+       ``tx_path_short_disable``
