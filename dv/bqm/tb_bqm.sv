@@ -47,6 +47,18 @@ module tb_bqm;
     bit           released;
   endclass
 
+  // How a copy with a context is lost, for the tallies
+  typedef enum int {
+    LOST_SHARE,
+    LOST_CTX_COPIES,
+    LOST_FLUSHING,
+    LOST_REFUSED,  // refused by a rule the reference cannot name
+    LOST_CANCEL,
+    LOST_COMMIT_FLUSH,
+    LOST_FLUSH_DROP
+  } loss_e;
+  localparam int LOSS_KINDS = 7;
+
   class copy_c;
     frame_c   frame;
     int       port;
@@ -65,6 +77,12 @@ module tb_bqm;
     bit       own_sup;  // copy of a supervision frame from the local writer
     bit       sup_share;  // such a copy to a ring port, admitted by the supervision share
     bit       room;  // every rule had room at the request, by the reference
+    bit       flush_rsv;  // its port flushed at the request
+    bit       ctx_room;  // PTP_CTX_COPIES surely had room at the request
+    bit       share_room;  // so had the frames and cells of the PTP share
+    bit       lost;  // a lost strobe is owed for it
+    longint   lost_time;
+    loss_e    loss;
   endclass
 
   typedef enum int {
@@ -105,6 +123,7 @@ module tb_bqm;
   tx_desc_t [ NUM_EGRESS-1:0] rd_desc;
   logic     [ NUM_EGRESS-1:0] egress_flush;
   logic     [ NUM_EGRESS-1:0] tail_drop;
+  logic     [ NUM_EGRESS-1:0][PTP_CTX_ENTRIES-1:0] ctx_lost;
   logic     [NUM_INGRESS-1:0] adm_drop;
   logic                       frame_free;
   handle_t                    frame_free_handle;
@@ -145,11 +164,21 @@ module tb_bqm;
       .o_rd_desc          (rd_desc),
       .i_egress_flush     (egress_flush),
       .o_tail_drop        (tail_drop),
+      .o_ctx_lost         (ctx_lost),
       .o_adm_drop         (adm_drop),
       .o_frame_free       (frame_free),
       .o_frame_free_handle(frame_free_handle),
       .o_sup_held         (sup_held)
   );
+
+  // Flush drops and the queue head they take, seen inside the egress queues
+  logic     [ NUM_EGRESS-1:0] drop_fire;
+  handle_t                    drop_head         [NUM_EGRESS];
+
+  for (genvar p = 0; p < NUM_EGRESS; p++) begin : g_probe
+    assign drop_fire[p] = u_dut.g_egress[p].u_egress_queue.o_flush_drop;
+    assign drop_head[p] = u_dut.g_egress[p].u_egress_queue.sel_head;
+  end
 
   // ---------------------------------------------------------------------------
   // STATE
@@ -177,6 +206,7 @@ module tb_bqm;
   int len_max;
   int prio_max;
   bit fwd_hold;  // the forwarding side decides nothing
+  bit commit_hold;  // the forwarding side holds back its commits and cancels
   bit writer_gate;  // a writer waits for the release of its previous frame
 
   // forwarding side
@@ -199,6 +229,9 @@ module tb_bqm;
   longint flush_time[NUM_EGRESS];  // last cycle with the flush high
   longint flush_rise[NUM_EGRESS];
   int last_cell_limit;  // PORT_CELL_LIMIT at the previous edge
+  copy_c flush_dropped[NUM_EGRESS][$];  // dropped by the running flush
+  copy_c ctx_owner[NUM_EGRESS][PTP_CTX_ENTRIES];  // copies with a context not yet ended
+  copy_c lost_q[$];  // copies whose lost strobe is still to come
 
   // tallies
   int refusals[NUM_EGRESS];
@@ -218,6 +251,7 @@ module tb_bqm;
   int total_adm_drops;
   int total_tail_drops;
   int total_commit_drops;
+  int losses[LOSS_KINDS];
   bit held[NUM_CELLS];  // admitted frames not yet reported free, by handle
   int frees;
 
@@ -301,6 +335,7 @@ module tb_bqm;
             sup_count(c, 1);
           end else begin
             refusals[c.port]++;
+            lose(c, refusal_cause(c), 0);
           end
         end
       end
@@ -310,6 +345,7 @@ module tb_bqm;
         if (egress_flush[c.port]) begin
           commit_drops[c.port]++;
           sup_count(c, -1);
+          lose(c, LOST_COMMIT_FLUSH, 1);
         end else begin
           c.commit_time = cycle;
           model_q[c.port][c.queue].push_back(c);
@@ -317,7 +353,10 @@ module tb_bqm;
         end
       end
       if (enq_cancel) begin
-        sup_count(open_rsv.pop_front(), -1);
+        copy_c c;
+        c = open_rsv.pop_front();
+        sup_count(c, -1);
+        lose(c, LOST_CANCEL, 1);
         cancels++;
       end
 
@@ -359,6 +398,10 @@ module tb_bqm;
         end
         c.queue_checked = cycle - flush_time[c.port] > FLUSH_SLACK;
         c.room = has_room(c);
+        c.flush_rsv = egress_flush[c.port];
+        c.ctx_room = (cycle - flush_time[c.port] > FLUSH_SLACK + 64)
+            && (!ctx_copy(c) || (ctx_held(c.port) < PTP_CTX_COPIES));
+        c.share_room = (cycle - flush_time[c.port] > FLUSH_SLACK + 64) && ptp_share_room(c);
       end
 
       for (int p = 0; p < NUM_EGRESS; p++) begin
@@ -384,7 +427,11 @@ module tb_bqm;
         if (rd_valid[p] && rd_ready[p]) begin
           check_word(p);
         end
+        if (drop_fire[p]) begin
+          flush_drop(p);
+        end
       end
+      check_lost();
       for (int w = 0; w < NUM_INGRESS; w++) begin
         if (adm_drop[w]) begin
           adm_drops[w]++;
@@ -448,10 +495,10 @@ module tb_bqm;
     found_q = -1;
     // A short copy can be read whole into the output FIFO, and its frame freed and its
     // handle taken again, before its first word shows here, so the queue heads are
-    // searched first.
+    // searched first. They are matched by the whole descriptor, because a copy of the
+    // new frame can head another queue by then.
     for (int q = 0; q < MODEL_QUEUES; q++) begin
-      if ((model_q[p][q].size() != 0) && (model_q[p][q][0].desc.handle == rd_desc[p].handle))
-          begin
+      if ((model_q[p][q].size() != 0) && (model_q[p][q][0].desc == rd_desc[p])) begin
         found_q = q;
         cur_copy[p] = model_q[p][q][0];
         model_q[p][q].delete(0);
@@ -608,12 +655,153 @@ module tb_bqm;
     delivered[p]++;
     total_delivered++;
     sup_count(cur_copy[p], -1);
+    free_ctx(cur_copy[p]);
     cur_copy[p] = null;
   endfunction
 
   function automatic void sup_count(copy_c c, int step);
     if (c.own_sup && (c.port < NUM_RING)) begin
       sup_model[c.port] += step;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // COPIES LOST WITH A CONTEXT
+  // ---------------------------------------------------------------------------
+  // No two copies of one port hold the same entry until both have ended, as in the node,
+  // where an entry belongs to one frame. Every strobe then names exactly one copy. A copy
+  // that finds no free entry goes without a context.
+  function automatic void take_ctx(copy_c c);
+    for (int n = 0; n < PTP_CTX_ENTRIES; n++) begin
+      ptp_ctx_t entry;
+      entry = c.desc.ctx + ptp_ctx_t'(n);
+      if (ctx_owner[c.port][entry] == null) begin
+        c.desc.ctx = entry;
+        ctx_owner[c.port][entry] = c;
+        return;
+      end
+    end
+    c.desc.ctx_valid = 1'b0;
+  endfunction
+
+  function automatic void free_ctx(copy_c c);
+    if (c.desc.ctx_valid && (ctx_owner[c.port][c.desc.ctx] == c)) begin
+      ctx_owner[c.port][c.desc.ctx] = null;
+    end
+  endfunction
+
+  // A strobe is owed in the cycle of a refusal, one cycle after a give-back and two
+  // cycles after a flush drop.
+  function automatic void lose(copy_c c, loss_e cause, int delay);
+    if (!c.desc.ctx_valid) begin
+      return;
+    end
+    c.lost = 1'b1;
+    c.loss = cause;
+    c.lost_time = cycle + delay;
+    lost_q.push_back(c);
+    losses[cause]++;
+  endfunction
+
+  // A PTP copy is decided by the flush, its share and PTP_CTX_COPIES alone, and the
+  // reference never counts less than the buffer, so a refusal with surely enough room
+  // under all but one rule was made by that rule.
+  function automatic loss_e refusal_cause(copy_c c);
+    if (c.flush_rsv) begin
+      return LOST_FLUSHING;
+    end
+    if (!ptp_queue(c.queue)) begin
+      return LOST_REFUSED;
+    end
+    if (c.share_room && !c.ctx_room) begin
+      return LOST_CTX_COPIES;
+    end
+    if (c.ctx_room && !c.share_room) begin
+      return LOST_SHARE;
+    end
+    return LOST_REFUSED;
+  endfunction
+
+  // The flush takes the head the scheduler picked. Its supervision count is kept to the
+  // end of the flush, because the buffer lets go of the copy two cycles later.
+  function automatic void flush_drop(int p);
+    copy_c c;
+    for (int q = 0; q < MODEL_QUEUES && c == null; q++) begin
+      for (int i = 0; i < model_q[p][q].size(); i++) begin
+        if (model_q[p][q][i].desc.handle == drop_head[p]) begin
+          c = model_q[p][q][i];
+          model_q[p][q].delete(i);
+          break;
+        end
+      end
+    end
+    if (c == null) begin
+      fail($sformatf("port %0d flush dropped handle %0d, which it did not hold", p, drop_head[p]));
+      return;
+    end
+    flushed[p]++;
+    flush_dropped[p].push_back(c);
+    lose(c, LOST_FLUSH_DROP, 2);
+  endfunction
+
+  function automatic void check_lost();
+    logic [NUM_EGRESS-1:0][PTP_CTX_ENTRIES-1:0] due;
+    due = '0;
+    foreach (lost_q[i]) begin
+      if (lost_q[i].lost_time == cycle) begin
+        due[lost_q[i].port][lost_q[i].desc.ctx] = 1'b1;
+      end
+    end
+
+    // strobes with no copy owed one now
+    if (ctx_lost != due) begin
+      for (int p = 0; p < NUM_EGRESS; p++) begin
+        for (int e = 0; e < PTP_CTX_ENTRIES; e++) begin
+          copy_c c;
+          c = ctx_owner[p][e];
+          if (!ctx_lost[p][e] || due[p][e]) begin
+            continue;
+          end
+          if (c == null) begin
+            fail($sformatf("port %0d lost strobe on entry %0d, which no copy holds", p, e));
+          end else if (c.lost) begin
+            fail($sformatf(
+                 "port %0d lost strobe on entry %0d, %0d cycles ahead of its %s",
+                 p,
+                 e,
+                 c.lost_time - cycle,
+                 c.loss.name()
+                 ));
+          end else begin
+            fail($sformatf(
+                 "port %0d lost strobe on entry %0d of frame %0d, which is queued or read",
+                 p,
+                 e,
+                 c.frame.id
+                 ));
+          end
+        end
+      end
+    end
+
+    // copies owed a strobe now
+    for (int i = lost_q.size() - 1; i >= 0; i--) begin
+      copy_c c;
+      c = lost_q[i];
+      if (c.lost_time != cycle) begin
+        continue;
+      end
+      if (!ctx_lost[c.port][c.desc.ctx]) begin
+        fail($sformatf(
+             "port %0d entry %0d of frame %0d, %s, without a lost strobe",
+             c.port,
+             c.desc.ctx,
+             c.frame.id,
+             c.loss.name()
+             ));
+      end
+      free_ctx(c);
+      lost_q.delete(i);
     end
   endfunction
 
@@ -773,9 +961,7 @@ module tb_bqm;
       return (c.frame.len <= SUP_SHARE_BYTES) && (sup_model[c.port] < SUP_SHARE_COPIES);
     end
     if (ptp_queue(c.queue)) begin
-      return (c.queue_count < PTP_QUEUE_FRAMES)
-          && (!ctx_copy(c) || (ctx_held(c.port) < PTP_CTX_COPIES)) && (c.frame.ptp_held[c.port]
-          || (ptp_model[c.port] + share_cells(c.frame.len) + FREE_LAG_CELLS <= PTP_SHARE_CELLS));
+      return (!ctx_copy(c) || (ctx_held(c.port) < PTP_CTX_COPIES)) && ptp_share_room(c);
     end
     port_cells = 0;
     for (int q = 0; q < MODEL_QUEUES; q++) begin
@@ -797,8 +983,17 @@ module tb_bqm;
                              <= keep_limit(c)));
   endfunction
 
+  // Frames and cells of the PTP share, for a copy of the PTP queue
+  function automatic bit ptp_share_room(copy_c c);
+    return (c.queue_count < PTP_QUEUE_FRAMES) && (c.desc.cut || c.frame.ptp_held[c.port]
+        || (ptp_model[c.port] + share_cells(c.frame.len) + FREE_LAG_CELLS <= PTP_SHARE_CELLS));
+  endfunction
+
   function automatic void post_rsv(copy_c c);
     action_c a;
+    if (c.desc.ctx_valid) begin
+      take_ctx(c);
+    end
     a = new();
     a.kind = ACT_RSV;
     a.copy = c;
@@ -885,6 +1080,13 @@ module tb_bqm;
             fail("reservation not answered");
           end
           if (batch[i].ok) begin
+            if (commit_hold) begin
+              enq_cancel <= 1'b0;
+              enq_commit <= 1'b0;
+              while (commit_hold && !abort) begin
+                @(posedge clk);
+              end
+            end
             gap = $urandom_range(commit_delay);
             if (gap != 0) begin
               enq_cancel <= 1'b0;
@@ -1159,28 +1361,46 @@ module tb_bqm;
       end
       egress_flush[p] <= 1'b1;
       repeat (20 + $urandom_range(100)) @(posedge clk);
-      guard = 0;
-      @(negedge clk);
-      while (!egress_idle[p] && !abort && (guard < 20_000)) begin
-        @(negedge clk);
-        guard++;
-      end
-      @(posedge clk);
-      if (guard >= 20_000) begin
-        fail($sformatf("port %0d not idle under flush", p));
-      end
-      for (int q = 0; q < MODEL_QUEUES; q++) begin
-        flushed[p] += model_q[p][q].size();
-        foreach (model_q[p][q][i]) begin
-          sup_count(model_q[p][q][i], -1);
-        end
-        model_q[p][q].delete();
-      end
+      end_flush(p);
       repeat ($urandom_range(300)) @(posedge clk);
       egress_flush[p] <= 1'b0;
       @(posedge clk);
     end
     running--;
+  endtask
+
+  // Wait for the flushing port to go idle. By then the reader has ended every copy it
+  // held or the flush has dropped it.
+  task automatic end_flush(int p);
+    int guard;
+    guard = 0;
+    @(negedge clk);
+    while (!egress_idle[p] && !abort && (guard < 20_000)) begin
+      @(negedge clk);
+      guard++;
+    end
+    @(posedge clk);
+    if (guard >= 20_000) begin
+      fail($sformatf("port %0d not idle under flush", p));
+    end
+    for (int q = 0; q < MODEL_QUEUES; q++) begin
+      if (!abort && (model_q[p][q].size() != 0)) begin
+        fail($sformatf(
+             "port %0d queue %0d idle under flush with %0d copies neither read nor dropped",
+             p,
+             q,
+             model_q[p][q].size()
+             ));
+      end
+      for (int i = 0; i < model_q[p][q].size(); i++) begin
+        sup_count(model_q[p][q][i], -1);
+      end
+      model_q[p][q].delete();
+    end
+    for (int i = 0; i < flush_dropped[p].size(); i++) begin
+      sup_count(flush_dropped[p][i], -1);
+    end
+    flush_dropped[p].delete();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1190,6 +1410,7 @@ module tb_bqm;
     act_q.delete();
     rsv_issued.delete();
     open_rsv.delete();
+    lost_q.delete();
     for (int p = 0; p < NUM_EGRESS; p++) begin
       for (int q = 0; q < MODEL_QUEUES; q++) begin
         model_q[p][q].delete();
@@ -1200,6 +1421,10 @@ module tb_bqm;
       if (p < NUM_RING) begin
         sup_model[p]  = 0;
         sup_zero_r[p] = 1'b0;
+      end
+      flush_dropped[p].delete();
+      for (int e = 0; e < PTP_CTX_ENTRIES; e++) begin
+        ctx_owner[p][e] = null;
       end
       refusals[p] = 0;
       total_tail_drops += tail_drops[p];
@@ -1257,6 +1482,7 @@ module tb_bqm;
     len_max = 2044;
     prio_max = NUM_PRIO - 1;
     fwd_hold = 1'b0;
+    commit_hold = 1'b0;
     writer_gate = 1'b1;
   endtask
 
@@ -1349,6 +1575,19 @@ module tb_bqm;
     end
     repeat (3000) @(posedge clk);
     check_all_free(phase);
+    for (int p = 0; p < NUM_EGRESS; p++) begin
+      for (int e = 0; e < PTP_CTX_ENTRIES; e++) begin
+        if (ctx_owner[p][e] != null) begin
+          fail($sformatf(
+               "%s: port %0d entry %0d of frame %0d neither read out nor lost",
+               phase,
+               p,
+               e,
+               ctx_owner[p][e].frame.id
+               ));
+        end
+      end
+    end
     for (int p = 0; p < NUM_EGRESS; p++) begin
       if (tail_drops[p] != refusals[p] + commit_drops[p] + flushed[p]) begin
         fail($sformatf(
@@ -1593,7 +1832,8 @@ module tb_bqm;
            PTP_SHARE_CELLS - 3 * BIG_CELLS
            ));
     end
-    ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PTP_EVENT);
+    // this one carries a context, and PTP_CTX_COPIES has room for it
+    ask_copy(copies, int'(PORT_A), 7, ok, CLASS_PTP_EVENT, 1'b0, 1'b1);
     if (ok) begin
       fail("PTP share: PTP copy taken over its share of cells");
     end
@@ -1792,6 +2032,84 @@ module tb_bqm;
       post_release(frames[n]);
     end
     drain("PTP copies with a context");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // PTP COPIES LOST TO A FLUSH
+  // ---------------------------------------------------------------------------
+  // Port C stops reading with QUEUED PTP copies with a context, the first of them in its
+  // reader. Its flush refuses one more and drops the others once the reader has ended the
+  // first. A copy to B is answered, then B flushes before the forwarder commits it. The
+  // monitor checks the lost strobe of every one of them.
+  task automatic ctx_flush_check();
+    localparam int QUEUED = 4;
+    frame_c frames[$];
+    frame_c copies[$];
+    bit     ok;
+    int     drops_before;
+    int     guard;
+    $display("[%0d] phase PTP copies lost to a flush", cycle);
+    quiet_rates();
+    start_forwarder();
+    for (int n = 0; n < QUEUED + 2; n++) begin
+      frames.push_back(fixed_frame(int'(PORT_LOCAL), 60));
+      write_frame(int'(PORT_LOCAL), frames[n]);
+      if (!frames[n].admitted) begin
+        fail("flush losses: frame not admitted to an empty buffer");
+      end
+    end
+    copies = frames;
+
+    // queued copies, and one refused by the flushing port
+    for (int n = 0; n < QUEUED; n++) begin
+      ask_copy(copies, int'(PORT_C), 7, ok, CLASS_PTP_EVENT, 1'b0, 1'b1);
+      if (!ok) begin
+        fail("flush losses: copy refused on an idle port");
+      end
+    end
+    drops_before = losses[LOST_FLUSH_DROP];
+    egress_flush[PORT_C] <= 1'b1;
+    repeat (2) @(posedge clk);
+    ask_copy(copies, int'(PORT_C), 7, ok, CLASS_PTP_EVENT, 1'b0, 1'b1);
+    if (ok) begin
+      fail("flush losses: copy taken on a flushing port");
+    end
+    ready_pct[PORT_C] = 100;
+    end_flush(int'(PORT_C));
+    egress_flush[PORT_C] <= 1'b0;
+    if (losses[LOST_FLUSH_DROP] - drops_before != QUEUED - 1) begin
+      fail($sformatf(
+           "flush losses: %0d of %0d queued copies dropped",
+           losses[LOST_FLUSH_DROP] - drops_before,
+           QUEUED - 1
+           ));
+    end
+
+    // a commit into a flush
+    drops_before = losses[LOST_COMMIT_FLUSH];
+    commit_hold = 1'b1;
+    ask_copy(copies, int'(PORT_B), 7, ok, CLASS_PTP_EVENT, 1'b0, 1'b1);
+    if (!ok) begin
+      fail("flush losses: copy refused on an idle port");
+    end
+    egress_flush[PORT_B] <= 1'b1;
+    @(posedge clk);
+    commit_hold = 1'b0;
+    guard = 0;
+    while ((open_rsv.size() != 0) && (guard < 100)) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (losses[LOST_COMMIT_FLUSH] - drops_before != 1) begin
+      fail("flush losses: commit on B not given back under its flush");
+    end
+    end_flush(int'(PORT_B));
+    egress_flush[PORT_B] <= 1'b0;
+
+    foreach (frames[n]) begin
+      post_release(frames[n]);
+    end
+    drain("PTP copies lost to a flush");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1995,6 +2313,7 @@ module tb_bqm;
     errors = 0;
     frame_ids = 0;
     frees = 0;
+    losses = '{default: 0};
     running = 0;
     rd_ready = '0;
     for (int p = 0; p < NUM_EGRESS; p++) begin
@@ -2045,6 +2364,9 @@ module tb_bqm;
     set_defaults();
 
     ctx_copies_check();
+    set_defaults();
+
+    ctx_flush_check();
     set_defaults();
 
     sup_held_check();
@@ -2127,6 +2449,19 @@ module tb_bqm;
              frame_ids, total_delivered, commits, cancels, cut_copies);
     $display("    stall cuts %0d, admission drops %0d, tail drops %0d, commits under flush %0d",
              stall_cuts, total_adm_drops, total_tail_drops, total_commit_drops);
+    $display("    copies with a context lost: refused by the PTP share %0d, PTP_CTX_COPIES %0d,",
+             losses[LOST_SHARE], losses[LOST_CTX_COPIES]);
+    $display("    a flush %0d, another rule %0d, cancelled %0d, committed into a flush %0d,",
+             losses[LOST_FLUSHING], losses[LOST_REFUSED], losses[LOST_CANCEL],
+             losses[LOST_COMMIT_FLUSH]);
+    $display("    dropped by a flush %0d", losses[LOST_FLUSH_DROP]);
+    for (int k = 0; k < LOSS_KINDS; k++) begin
+      loss_e kind;
+      kind = loss_e'(k);
+      if ((kind != LOST_REFUSED) && (losses[k] == 0)) begin
+        fail($sformatf("no copy with a context lost by %s", kind.name()));
+      end
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
