@@ -1257,7 +1257,12 @@ Buffer and queue unit
 ``tb_bqm`` runs one sequence of phases on every seed (``bqm_unit`` and
 further seeds). A queue model checks every copy for order within its queue,
 strict priority between queues, its descriptor, its words and whether it
-ends good or bad, and the supervision queue ahead of priority 7. A writer
+ends good or bad, and the supervision queue ahead of priority 7. A copy
+with a context entry that is refused, given back or flushed must give
+exactly one lost strobe on its port and entry (``o_ctx_lost``), at its
+cycle, and a copy read out gives none. The run fails when one of the six
+causes (PTP share, PTP_CTX_COPIES, flushing port, cancel, commit into a
+flush, flush drop) is never reached. A writer
 starts a frame only after its previous frame has been released, as the
 forwarding engine allows. After each phase the traffic drains, and every
 cell must be free again and the kept cells and PTP shares empty.
@@ -1297,6 +1302,11 @@ cell must be free again and the kept cells and PTP shares empty.
    * - flush
      - tb_bqm
      - egress flush under traffic drops every queued copy
+   * - PTP copies lost to a flush
+     - tb_bqm
+     - four copies with a context queued on a stopped port C and flushed,
+       three dropped and one refused during the flush, then a commit held
+       back into a flush of port B
    * - stall, stall 100M
      - tb_bqm
      - writer stalls under cut-through readers at 1 Gb/s and 100 Mb/s, each
