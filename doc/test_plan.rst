@@ -2113,6 +2113,15 @@ six port pairs at 1000 or 100 Mb/s, or leaves the target.
        count TX_TAIL_DROP. Released, the held port sends what it kept, and
        its TX_TAIL_DROP must match the model, which leaves open every copy
        that its context count may refuse
+   * - ``held_refused_sync``
+     - tb_node
+     - as ``held_interlink`` with A at 100 Mb/s, Syncs every 16 us and C held
+       just after an own Sync, then 34 one-step Syncs of another clock from B
+       to a node behind A, which fill the context count of A so that A refuses
+       its copy of the next own Sync. While C is still held, A must send an
+       own Sync at least every 42 us once its queue has drained, as B does
+       throughout, each Sync of the burst must leave A at most once, and
+       TX_TAIL_DROP of A must count the copies it refused
    * - ``pdelay_basic`` (planned)
      - tb_ring
      - link delay per port, filter, value held while responses are missing

@@ -1,32 +1,8 @@
-// An egress port that stops taking frames may cost its own copies and nothing else: the
-// interlink with tready low, or ring port B with its transmit clock stopped.
-class test_held_egress extends test_ptp_base;
-  localparam int SYNC_US = 8;
-  localparam int ANNOUNCE_US = 12;
-  localparam int QUIET_ANNOUNCE_US = 1000;
-  localparam int SYNCS = 45;
-  localparam int SYNC_GAP_BYTES = 150;  // 1.2 us at 1 Gb/s
-  localparam int PLAIN_LEN = 60;  // with its tag, without FCS
-  localparam int PLAIN_EVERY = 3;  // Syncs per plain frame while the Syncs arrive
-  localparam int LOAD_GAP_NS = 5000;
-  localparam int GAP_LIMIT_US = 10;  // longest gap between own Syncs on a port that takes them
-  localparam bit [47:0] CLOCK_SA = 48'h0200_0000_4100;
-  localparam bit [79:0] CLOCK_SOURCE = {64'h0200_00FF_FE00_4100, 16'h0001};
-
-  int held;  // PORT_C or PORT_B
-  int other;  // the port that takes the second copy of each Sync from A
-  int masters[2];  // the MASTER ports that keep taking frames
-  bit [47:0] plain_da;
-  bit load_stop = 0;
-  bit [15:0] plain_seq = 16'h2000;
-  longint watch_from_ps;
-
-  function new(int held);
-    this.held = held;
-    other = held == PORT_C ? PORT_B : PORT_C;
-    masters[0] = PORT_A;
-    masters[1] = other;
-  endfunction
+// Frames seen at the egress pins and the setup to MASTER on A, B and C, shared by the tests
+// that hold an egress port
+virtual class test_held_base extends test_ptp_base;
+  int sync_us;
+  int gap_limit_us;  // longest gap between own Syncs on a port that takes them
 
   // ---------------------------------------------------------------------------
   // FRAMES SEEN
@@ -41,12 +17,17 @@ class test_held_egress extends test_ptp_base;
     return port == PORT_C ? env.sink.out_log[index] : env.phy[port].out_log[index];
   endfunction
 
+  // EtherType of a PTP frame, after its HSR tag if it has one
+  function int type_at(bytes_t frame);
+    return get16(frame, 12) == 16'h892F ? 18 : 12;
+  endfunction
+
   function bit is_sync(bytes_t frame, bit [47:0] sa);
-    int at = 12;
+    int at;
     bit [47:0] source;
     if (frame.size() < 60) return 0;
     for (int i = 0; i < 6; i++) source = {source[39:0], frame[6+i]};
-    if (get16(frame, at) == 16'h892F) at += 6;
+    at = type_at(frame);
     return source == sa && get16(frame, at) == 16'h88F7 && frame[at+2][3:0] == 4'(MSG_SYNC);
   endfunction
 
@@ -65,7 +46,7 @@ class test_held_egress extends test_ptp_base;
   // phase with it
   function void check_own(string step, int port, longint from_ps, longint to_ps);
     int seen = syncs_in(port, env.own_mac, from_ps, to_ps);
-    int due = int'((to_ps - from_ps) / (longint'(SYNC_US) * 1_000_000));
+    int due = int'((to_ps - from_ps) / (longint'(sync_us) * 1_000_000));
     $display("HELD %s: %0d own Syncs left %s in %0d us, %0d due", step, seen, port_name(port),
              (to_ps - from_ps) / 1_000_000, due);
     if (seen < due - 1 || seen > due + 1)
@@ -73,7 +54,7 @@ class test_held_egress extends test_ptp_base;
                                      port_name(port), (to_ps - from_ps) / 1_000_000, due));
   endfunction
 
-  // Longest time between own Syncs on a port, from the hold on
+  // Longest time between own Syncs on a port within a window, its ends included
   function void check_gaps(int port, longint from_ps, longint to_ps);
     longint last_ps = from_ps;
     longint worst_ps = 0;
@@ -88,9 +69,79 @@ class test_held_egress extends test_ptp_base;
     if (to_ps - last_ps > worst_ps) worst_ps = to_ps - last_ps;
     $display("HELD longest gap between own Syncs on %s: %0d ns", port_name(port),
              worst_ps / 1000);
-    if (worst_ps > longint'(GAP_LIMIT_US) * 1_000_000)
+    if (worst_ps > longint'(gap_limit_us) * 1_000_000)
       env.scoreboard.error($sformatf("no own Sync left %s for %0d ns", port_name(port),
                                      worst_ps / 1000));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // SETUP
+  // ---------------------------------------------------------------------------
+  task start_node(int speed_a, int speed_b);
+    env.reset_all();
+    env.configure(MODE_DANH, speed_a, speed_b);
+    env.wait_reboot();
+    env.reg_write(REG_CLOCK_ID_HI, NODE_CLOCK_ID[63:32]);
+    env.reg_write(REG_CLOCK_ID_LO, NODE_CLOCK_ID[31:0]);
+    residence = new(env);
+    residence.start();
+  endtask
+
+  // MASTER on A, B and C, then Announces far apart
+  task take_master(int announce_us, int quiet_announce_us);
+    env.reg_write(ADDR_BMCA_CTRL, 32'h0000_0307);
+    env.reg_write(ADDR_SYNC_INTERVAL, sync_us);
+    env.reg_write(ADDR_ANNOUNCE_INTERVAL, announce_us);
+    wait_masters();
+    env.reg_write(ADDR_ANNOUNCE_INTERVAL, quiet_announce_us);
+  endtask
+
+  task wait_masters();
+    bit [31:0] status;
+    int polls = 0;
+    forever begin
+      clock_status(env.axil, status);
+      if (port_state(status, PORT_A) == STATE_MASTER && port_state(status, PORT_B) == STATE_MASTER
+          && port_state(status, PORT_C) == STATE_MASTER)
+        break;
+      if (++polls > 500) begin
+        env.scoreboard.error($sformatf("PTP_STATUS %h: A, B and C never all MASTER", status));
+        return;
+      end
+      env.delay_ns(2000);
+    end
+  endtask
+endclass
+
+// An egress port that stops taking frames may cost its own copies and nothing else: the
+// interlink with tready low, or ring port B with its transmit clock stopped.
+class test_held_egress extends test_held_base;
+  localparam int SYNC_US = 8;
+  localparam int ANNOUNCE_US = 12;
+  localparam int QUIET_ANNOUNCE_US = 1000;
+  localparam int SYNCS = 45;
+  localparam int SYNC_GAP_BYTES = 150;  // 1.2 us at 1 Gb/s
+  localparam int PLAIN_LEN = 60;  // with its tag, without FCS
+  localparam int PLAIN_EVERY = 3;  // Syncs per plain frame while the Syncs arrive
+  localparam int LOAD_GAP_NS = 5000;
+  localparam bit [47:0] CLOCK_SA = 48'h0200_0000_4100;
+  localparam bit [79:0] CLOCK_SOURCE = {64'h0200_00FF_FE00_4100, 16'h0001};
+
+  int held;  // PORT_C or PORT_B
+  int other;  // the port that takes the second copy of each Sync from A
+  int masters[2];  // the MASTER ports that keep taking frames
+  bit [47:0] plain_da;
+  bit load_stop = 0;
+  bit [15:0] plain_seq = 16'h2000;
+  longint watch_from_ps;
+
+  function new(int held);
+    this.held = held;
+    sync_us = SYNC_US;
+    gap_limit_us = 10;
+    other = held == PORT_C ? PORT_B : PORT_C;
+    masters[0] = PORT_A;
+    masters[1] = other;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -136,22 +187,6 @@ class test_held_egress extends test_ptp_base;
     env.phy[PORT_A].wait_idle();
   endtask
 
-  task wait_masters();
-    bit [31:0] status;
-    int polls = 0;
-    forever begin
-      clock_status(env.axil, status);
-      if (port_state(status, PORT_A) == STATE_MASTER && port_state(status, PORT_B) == STATE_MASTER
-          && port_state(status, PORT_C) == STATE_MASTER)
-        break;
-      if (++polls > 500) begin
-        env.scoreboard.error($sformatf("PTP_STATUS %h: A, B and C never all MASTER", status));
-        return;
-      end
-      env.delay_ns(2000);
-    end
-  endtask
-
   // The transmit clock of B stops right after a frame has left it, so no frame stands half sent
   task hold_ring();
     int count = log_size(PORT_B);
@@ -175,24 +210,14 @@ class test_held_egress extends test_ptp_base;
     int forwarded;
     int full;
 
-    env.reset_all();
-    env.configure(MODE_DANH);
-    env.wait_reboot();
-    env.reg_write(REG_CLOCK_ID_HI, NODE_CLOCK_ID[63:32]);
-    env.reg_write(REG_CLOCK_ID_LO, NODE_CLOCK_ID[31:0]);
-    residence = new(env);
-    residence.start();
+    start_node(SPEED_1000, SPEED_1000);
     plain_da = held == PORT_C ? OTHER_DA : env.own_mac;
     fork
       load();
     join_none
 
     // 1. MASTER on A, B and C, then normal running
-    env.reg_write(ADDR_BMCA_CTRL, 32'h0000_0307);
-    env.reg_write(ADDR_SYNC_INTERVAL, SYNC_US);
-    env.reg_write(ADDR_ANNOUNCE_INTERVAL, ANNOUNCE_US);
-    wait_masters();
-    env.reg_write(ADDR_ANNOUNCE_INTERVAL, QUIET_ANNOUNCE_US);
+    take_master(ANNOUNCE_US, QUIET_ANNOUNCE_US);
     step_ps[0] = $time;
     env.delay_ns(24_000);
 
