@@ -108,6 +108,8 @@ class test_held_refused_sync extends test_held_base;
     $display("HELD %0d of %0d Syncs from B left A, TX_TAIL_DROP A %0d, %0d own Syncs left B and not A",
              forwarded.num(), SYNCS, value, missed);
     $display("HELD A refused %0d own Sync copies", int'(value) - refused);
+    if (int'(value) - refused < 1)
+      env.scoreboard.error("A refused no own Sync copy, so the held case was not reached");
     if (value < refused || value > refused + missed)
       env.scoreboard.error($sformatf("TX_TAIL_DROP A counts %0d, %0d to %0d expected", value,
                                      refused, refused + missed));
