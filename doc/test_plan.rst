@@ -1341,6 +1341,9 @@ path drains now and then and a copy meets an entry that is not ready.
    * - ``tx_path_short_disable``, ``tx_path_short_disable_mii``
      - the enable dropped for the one core cycle in which the MAC takes a
        word in mid-frame, at 1 Gb/s and on MII
+   * - ``tx_path_tx_reset``
+     - the transmit clock domain reset now and then, so that the MAC's
+       crossings go down under copies that still owe their report
    * - ``tx_path_mii_disable``
      - MII, two-step, with the enable toggled and also dropped for one core
        cycle at random times, mostly while the patch holds a word back

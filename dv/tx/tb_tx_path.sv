@@ -24,6 +24,7 @@ module tb_tx_path;
   bit     toggle_enable;
   bit     short_disable;
   bit     pulse_disable;
+  bit     tx_reset;
   bit     mii;
   int     tx_half_ps;
 
@@ -33,6 +34,7 @@ module tb_tx_path;
     toggle_enable = $test$plusargs("TOGGLE");
     short_disable = $test$plusargs("SHORT_DISABLE");
     pulse_disable = $test$plusargs("PULSE_DISABLE");
+    tx_reset      = $test$plusargs("TX_RESET");
     mii           = $test$plusargs("MII");
     tx_half_ps    = mii ? 20000 : 4000;
   end
@@ -225,6 +227,8 @@ module tb_tx_path;
   logic           report_valid   [NUM_PATHS];
   egress_report_t report         [NUM_PATHS];
   logic           report_owed    [NUM_PATHS];
+  logic [PTP_CTX_ENTRIES-1:0] ctx_hold [NUM_PATHS];
+  logic [PTP_CTX_ENTRIES-1:0] ctx_lost [NUM_PATHS];
   logic           ring_enable = 1'b1;
   logic           pulse_low = 1'b0;
   logic           port_enable;
@@ -274,6 +278,8 @@ module tb_tx_path;
         .o_report_valid(report_valid[path]),
         .o_report      (report[path]),
         .o_report_owed (report_owed[path]),
+        .o_ctx_hold    (ctx_hold[path]),
+        .o_ctx_lost    (ctx_lost[path]),
         .o_cut_end     (cut_end),
         .o_cut_end_bad (cut_end_bad),
         .o_cut_end_sa  (cut_end_sa),
@@ -415,9 +421,16 @@ module tb_tx_path;
   initial begin
     wait (rst_n);
     if (toggle_enable) begin
+      automatic bit aimed = 1'b0;
       forever begin
+        aimed = !aimed;
         repeat ($urandom_range(2000, 20000) * (mii ? 10 : 1)) @(posedge clk);
+        // Every other drop comes just after a copy that owes its report entered the MAC,
+        // mostly behind the frame on the wire, and lasts until that copy ends. Random
+        // drops alone rarely make the MAC drop an owed copy before its start.
+        if (aimed) @(posedge report_owed[RING]);
         ring_enable <= 1'b0;
+        if (aimed) @(negedge report_owed[RING]);
         repeat ($urandom_range(1, 2000)) @(posedge clk);
         ring_enable <= 1'b1;
       end
@@ -471,6 +484,34 @@ module tb_tx_path;
     end
   end
 
+  // With +TX_RESET the transmit clock domain is reset now and then, which takes the MAC's
+  // crossings down under a copy that still owes its report and cuts a frame on the wire.
+  // Every other reset comes within a few transmit cycles of the start of a copy that owes
+  // its report, so that the crossing sometimes goes down in the cycle of the report.
+  int tx_resets = 0;
+
+  initial begin
+    wait (active[RING]);
+    if (tx_reset) begin
+      automatic bit aimed = 1'b0;
+      forever begin
+        aimed = !aimed;
+        repeat ($urandom_range(1000, 10000) * (mii ? 10 : 1)) @(posedge clk);
+        if (aimed) begin
+          do @(posedge tx_en); while (!report_owed[RING]);
+          repeat ($urandom_range(0, 3)) @(posedge tx_clk);
+        end
+        @(posedge tx_clk);
+        tx_rst_n <= 1'b0;
+        tx_resets++;
+        // Two edges at least, because the crossings' assertions lose their disable when
+        // the reset is released at the first edge that samples it.
+        repeat ($urandom_range(2, 20)) @(posedge tx_clk);
+        tx_rst_n <= 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) tready <= $urandom_range(0, 3) != 0;
 
   // ---------------------------------------------------------------------------
@@ -495,7 +536,7 @@ module tb_tx_path;
 
   // Compares one frame with its model, given the egress report when it carries a context.
   function automatic void check_frame(int path, byte unsigned got[$], egress_report_t rep,
-                                      bit have_report, frame_c frame, bit cut);
+                                      bit have_report, frame_c frame, bit cut, bit reset_cut);
     byte unsigned want[$];
     bit           mask[$];
     int           p = frame.out_offset;
@@ -511,8 +552,11 @@ module tb_tx_path;
     end
     cf_in = get_be(want, p + PTP_OFF_CF, 8);
     if (frame.desc.ctx_valid) begin
+      // A transmit reset can take the crossing down before the copy's start event is back.
       if (!have_report) begin
-        fail($sformatf("path %0d frame %0d: context copy sent without a report", path, frame.id));
+        if (!reset_cut) begin
+          fail($sformatf("path %0d frame %0d: context copy sent without a report", path, frame.id));
+        end
         return;
       end
       // A copy cut by a disable before its flagField word left was let go unpatched. It
@@ -579,7 +623,7 @@ module tb_tx_path;
   endfunction
 
   function automatic void finish_frame(int path, byte unsigned got[$], real out_ps, bit bad_fcs,
-                                       bit cut);
+                                       bit cut, bit reset_cut);
     frame_c         frame;
     egress_report_t rep = '0;
     bit             have_report = 1'b0;
@@ -606,7 +650,7 @@ module tb_tx_path;
         dropped_ctx[path].delete(found[0]);
       end
     end
-    check_frame(path, got, rep, have_report, frame, cut);
+    check_frame(path, got, rep, have_report, frame, cut, reset_cut);
     if (path == RING && !cut && bad_fcs != frame.bad) begin
       fail($sformatf("ring frame %0d: FCS bad %0d, want %0d", id, bad_fcs, frame.bad));
     end
@@ -637,6 +681,7 @@ module tb_tx_path;
   bit           ring_sfd_seen = 1'b0;
   bit           ring_er_seen = 1'b0;
   bit           ring_disabled_in_frame = 1'b0;
+  bit           ring_reset_in_frame = 1'b0;
   longint       last_output_cycle = 0;
   longint       last_disable_cycle = -1_000_000;
 
@@ -677,6 +722,8 @@ module tb_tx_path;
       ring_in_frame = 1'b0;
       // a disable shortly before or during the frame may cut it
       ring_disabled_in_frame = cycle - last_disable_cycle < 4000 * (mii ? 5 : 1);
+      // a transmit reset ends the frame at once, without tx_er
+      ring_reset_in_frame = !tx_rst_n;
       last_output_cycle = cycle;
       if (ring_sfd_seen && ring_bytes.size() >= 4) begin
         automatic byte unsigned payload[$] = ring_bytes[0:ring_bytes.size()-5];
@@ -685,14 +732,15 @@ module tb_tx_path;
         automatic logic [31:0]  good_wire = {good[7:0], good[15:8], good[23:16], good[31:24]};
         automatic bit           bad_fcs = fcs != good_wire;
         if (bad_fcs && fcs != ~good_wire) begin
-          if (!ring_disabled_in_frame) begin
+          if (!ring_disabled_in_frame && !ring_reset_in_frame) begin
             automatic string text = "";
             foreach (ring_bytes[index]) text = {text, $sformatf("%02x", ring_bytes[index])};
             fail($sformatf("ring: FCS is neither good nor inverted: %s", text));
           end
         end
-        if (bad_fcs != ring_er_seen) fail("ring: tx_er does not match the FCS");
-        finish_frame(RING, payload, ring_sfd_ps, bad_fcs, ring_disabled_in_frame);
+        if (!ring_reset_in_frame && bad_fcs != ring_er_seen) fail("ring: tx_er does not match the FCS");
+        finish_frame(RING, payload, ring_sfd_ps, bad_fcs,
+                     ring_disabled_in_frame || ring_reset_in_frame, ring_reset_in_frame);
       end
     end
   end
@@ -717,7 +765,7 @@ module tb_tx_path;
         end
         if (tlast) begin
           last_output_cycle = cycle;
-          finish_frame(LINK, link_bytes, link_first_ps, 1'b0, 1'b0);
+          finish_frame(LINK, link_bytes, link_first_ps, 1'b0, 1'b0, 1'b0);
         end
       end
       if (!driven && cycle - last_output_cycle > IDLE_LIMIT) begin
@@ -748,6 +796,138 @@ module tb_tx_path;
   end
 
   // ---------------------------------------------------------------------------
+  // CONTEXT COPY ENDS
+  // ---------------------------------------------------------------------------
+  // Every copy is followed from its first word at the path input. One with a context must
+  // end in exactly one report or one lost strobe, before its hold on the entry drops or
+  // in the same cycle. The patch keeps the next first word back while a copy owes its
+  // report, so the copy that ends is always the oldest one past the path output.
+  typedef struct {
+    int       id;
+    bit       has_ctx;
+    ptp_ctx_t ctx;
+    bit       closed;  // the MAC was closed at its first word
+    bit       skipped;  // the MAC dropped a frame since
+    bit       unheld;  // its entry was seen without a hold
+  } copy_t;
+
+  copy_t in_path       [NUM_PATHS][$];  // first word in, not yet out
+  copy_t owing         [NUM_PATHS][$];  // out with a context, not yet ended
+  int    copies_in     [NUM_PATHS];
+  int    lost_closed   [NUM_PATHS];
+  int    lost_inactive [NUM_PATHS];
+  int    lost_skip     [NUM_PATHS];
+  int    report_at_fall[NUM_PATHS];  // reports in the cycle after the crossing went down
+  bit    active_last   [NUM_PATHS];
+  bit    active_before [NUM_PATHS];
+
+  function automatic ptp_ctx_t lost_entry(logic [PTP_CTX_ENTRIES-1:0] lost);
+    foreach (lost[entry]) if (lost[entry]) return ptp_ctx_t'(entry);
+    return '0;
+  endfunction
+
+  function automatic void end_copy(int path, ptp_ctx_t entry, bit lost);
+    copy_t copy;
+    string what = lost ? "lost strobe" : "report";
+    if (owing[path].size() == 0) begin
+      fail($sformatf("path %0d: %s on entry %0d with no context copy owing one", path, what,
+                     entry));
+      return;
+    end
+    copy = owing[path].pop_front();
+    if (entry != copy.ctx) begin
+      fail($sformatf("path %0d frame %0d: %s on entry %0d, want %0d", path, copy.id, what, entry,
+                     copy.ctx));
+    end
+
+    // cause of a lost copy
+    if (!lost) begin
+      if (copy.closed) begin
+        fail($sformatf("path %0d frame %0d: report of a copy the closed MAC let go", path,
+                       copy.id));
+      end
+    end else if (copy.closed) begin
+      lost_closed[path]++;
+    end else if (!active_last[path]) begin
+      lost_inactive[path]++;
+    end else begin
+      lost_skip[path]++;
+      if (!copy.skipped) begin
+        fail($sformatf("path %0d frame %0d: lost with the crossing up and no frame dropped",
+                       path, copy.id));
+      end
+    end
+  endfunction
+
+  for (genvar path = 0; path < NUM_PATHS; path++) begin : g_ends
+    always @(posedge clk) begin
+      if (rst_n) begin
+        // ends
+        if (report_valid[path] && ctx_lost[path] != '0) begin
+          fail($sformatf("path %0d: report on entry %0d and lost strobe on entry %0d at once",
+                         path, report[path].ctx, lost_entry(ctx_lost[path])));
+        end
+        if ($countones(ctx_lost[path]) > 1) begin
+          fail($sformatf("path %0d: lost strobe on entries %h", path, ctx_lost[path]));
+        end
+        if (report_valid[path] && !active_last[path] && active_before[path]) begin
+          report_at_fall[path]++;
+        end
+        if (report_valid[path]) end_copy(path, report[path].ctx, 1'b0);
+        else if (ctx_lost[path] != '0) end_copy(path, lost_entry(ctx_lost[path]), 1'b1);
+
+        if (skip[path]) begin
+          foreach (owing[path][index]) owing[path][index].skipped = 1'b1;
+        end
+
+        // path output
+        if (mac_valid[path] && mac_ready[path] && mac_word[path].sof) begin
+          if (owing[path].size() != 0) begin
+            fail($sformatf("path %0d: a copy left while frame %0d owed its end", path,
+                           owing[path][0].id));
+          end
+          if (in_path[path].size() == 0) begin
+            fail($sformatf("path %0d: first word out with no copy in the path", path));
+          end else begin
+            automatic copy_t copy = in_path[path].pop_front();
+            copy.closed = !open[path];
+            if (copy.has_ctx) owing[path].push_back(copy);
+          end
+        end
+
+        // path input
+        if (in_valid[path] && in_ready[path] && in_word[path].sof) begin
+          in_path[path].push_back('{id: copies_in[path], has_ctx: in_desc[path].ctx_valid,
+                                    ctx: in_desc[path].ctx, closed: 1'b0, skipped: 1'b0,
+                                    unheld: 1'b0});
+          copies_in[path]++;
+        end
+
+        // A copy out of the path whose hold dropped is taken off, so that one missing end
+        // does not shift every later one.
+        foreach (in_path[path][index]) begin
+          if (in_path[path][index].has_ctx && !in_path[path][index].unheld
+              && !ctx_hold[path][in_path[path][index].ctx]) begin
+            fail($sformatf("path %0d frame %0d: no hold on entry %0d in the path", path,
+                           in_path[path][index].id, in_path[path][index].ctx));
+            in_path[path][index].unheld = 1'b1;
+          end
+        end
+        for (int index = owing[path].size() - 1; index >= 0; index--) begin
+          if (!ctx_hold[path][owing[path][index].ctx]) begin
+            fail($sformatf("path %0d frame %0d: hold on entry %0d dropped before its end", path,
+                           owing[path][index].id, owing[path][index].ctx));
+            owing[path].delete(index);
+          end
+        end
+
+        active_before[path] = active_last[path];
+        active_last[path]   = active[path];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // END
   // ---------------------------------------------------------------------------
   initial begin
@@ -759,10 +939,11 @@ module tb_tx_path;
       dropped[RING]++;
     end
     if (sent[LINK].size() != 0) fail("interlink frames missing at the end");
-    if (!toggle_enable && !short_disable && !pulse_disable && dropped[RING] != 0)
+    if (!toggle_enable && !short_disable && !pulse_disable && !tx_reset && dropped[RING] != 0)
       fail("ring frames dropped with the port enabled");
     if (short_disable && short_disables == 0) fail("no short disable in mid-frame");
     if (pulse_disable && pulse_disables == 0) fail("no one-cycle disable");
+    if (tx_reset && tx_resets == 0) fail("no transmit reset");
     if (underruns != 0) fail($sformatf("ring: %0d transmit underruns", underruns));
     foreach (reports[path]) begin
       foreach (reports[path][index]) begin
@@ -777,6 +958,38 @@ module tb_tx_path;
     $display("interlink: %0d checked, %0d reports", checked[LINK], reported[LINK]);
     if (short_disable) $display("ring: %0d short disables in mid-frame", short_disables);
     if (pulse_disable) $display("ring: %0d one-cycle disables at random", pulse_disables);
+    if (tx_reset) begin
+      $display("ring: %0d transmit resets, %0d reports as the crossing went down", tx_resets,
+               report_at_fall[RING]);
+    end
+
+    // context copy ends
+    foreach (in_path[path]) begin
+      foreach (in_path[path][index]) begin
+        fail($sformatf("path %0d frame %0d: still in the path at the end", path,
+                       in_path[path][index].id));
+      end
+      foreach (owing[path][index]) begin
+        fail($sformatf("path %0d frame %0d: entry %0d never ended", path, owing[path][index].id,
+                       owing[path][index].ctx));
+      end
+      $display("path %0d: %0d copies, lost %0d with the MAC closed, %0d with the crossing down, %0d to a drop event",
+               path, copies_in[path], lost_closed[path], lost_inactive[path], lost_skip[path]);
+    end
+    if (lost_closed[LINK] + lost_inactive[LINK] + lost_skip[LINK] != 0) begin
+      fail("interlink copies lost");
+    end
+    if (!toggle_enable && !short_disable && !pulse_disable && !tx_reset
+        && lost_closed[RING] + lost_inactive[RING] + lost_skip[RING] != 0) begin
+      fail("ring copies lost with the port enabled");
+    end
+    if (toggle_enable && (lost_closed[RING] == 0 || lost_skip[RING] == 0)) begin
+      fail("a lost copy case of the enable toggle was never reached");
+    end
+    if (tx_reset && (lost_closed[RING] == 0 || lost_inactive[RING] == 0)) begin
+      fail("a lost copy case of the transmit reset was never reached");
+    end
+
     foreach (wait_ready[path]) begin
       $display("path %0d: %0d cycles waiting for the entry, %0d for the egress time or values",
                path, wait_ready[path], wait_event[path]);
