@@ -2113,6 +2113,15 @@ six port pairs at 1000 or 100 Mb/s, or leaves the target.
        count TX_TAIL_DROP. Released, the held port sends what it kept, and
        its TX_TAIL_DROP must match the model, which leaves open every copy
        that its context count may refuse
+   * - ``held_tx_reset_sync``
+     - tb_node
+     - MASTER on A at 100 Mb/s, B at 1 Gb/s and C, with Syncs every 16 us.
+       In each of eight rounds ``tready`` goes low after an own Sync on C, a
+       1,500-byte frame from B keeps A's copy of the next Sync in A's queue,
+       and a transmit reset of A meets that copy queued, in the transmit
+       path or on the wire, as judged from A's pins. While ``tready`` is
+       still low, own Syncs must leave A again within 40 us of the reset and
+       B must keep its interval
    * - ``pdelay_basic`` (planned)
      - tb_ring
      - link delay per port, filter, value held while responses are missing

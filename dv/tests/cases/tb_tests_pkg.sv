@@ -97,6 +97,7 @@ package tb_tests_pkg;
   `include "test_sfd_min_gap.svh"
   `include "test_runt_flood.svh"
   `include "test_held_egress.svh"
+  `include "test_held_tx_reset_sync.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -507,6 +508,10 @@ package tb_tests_pkg;
       end
       "held_ring_egress": begin
         test_held_egress test = new(PORT_B);
+        return test;
+      end
+      "held_tx_reset_sync": begin
+        test_held_tx_reset_sync test = new();
         return test;
       end
       default: return null;

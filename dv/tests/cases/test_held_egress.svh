@@ -63,9 +63,10 @@ class test_held_egress extends test_ptp_base;
 
   // The timer runs free of the window, so one Sync more or less than the window holds is in
   // phase with it
-  function void check_own(string step, int port, longint from_ps, longint to_ps);
+  function void check_own(string step, int port, longint from_ps, longint to_ps,
+                          int interval_us = SYNC_US);
     int seen = syncs_in(port, env.own_mac, from_ps, to_ps);
-    int due = int'((to_ps - from_ps) / (longint'(SYNC_US) * 1_000_000));
+    int due = int'((to_ps - from_ps) / (longint'(interval_us) * 1_000_000));
     $display("HELD %s: %0d own Syncs left %s in %0d us, %0d due", step, seen, port_name(port),
              (to_ps - from_ps) / 1_000_000, due);
     if (seen < due - 1 || seen > due + 1)
@@ -74,7 +75,8 @@ class test_held_egress extends test_ptp_base;
   endfunction
 
   // Longest time between own Syncs on a port, from the hold on
-  function void check_gaps(int port, longint from_ps, longint to_ps);
+  function void check_gaps(int port, longint from_ps, longint to_ps,
+                           int limit_us = GAP_LIMIT_US);
     longint last_ps = from_ps;
     longint worst_ps = 0;
     longint at_ps;
@@ -88,7 +90,7 @@ class test_held_egress extends test_ptp_base;
     if (to_ps - last_ps > worst_ps) worst_ps = to_ps - last_ps;
     $display("HELD longest gap between own Syncs on %s: %0d ns", port_name(port),
              worst_ps / 1000);
-    if (worst_ps > longint'(GAP_LIMIT_US) * 1_000_000)
+    if (worst_ps > longint'(limit_us) * 1_000_000)
       env.scoreboard.error($sformatf("no own Sync left %s for %0d ns", port_name(port),
                                      worst_ps / 1000));
   endfunction
