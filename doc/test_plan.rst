@@ -2135,6 +2135,15 @@ six port pairs at 1000 or 100 Mb/s, or leaves the target.
        own Sync at least every 42 us once its queue has drained, as B does
        throughout, each Sync of the burst must leave A at most once, and
        TX_TAIL_DROP of A must count the copies it refused
+   * - ``held_tx_reset_sync``
+     - tb_node
+     - MASTER on A at 100 Mb/s, B at 1 Gb/s and C, with Syncs every 16 us.
+       In each of eight rounds ``tready`` goes low after an own Sync on C, a
+       1,500-byte frame from B keeps A's copy of the next Sync in A's queue,
+       and a transmit reset of A meets that copy queued, in the transmit
+       path or on the wire, as judged from A's pins. While ``tready`` is
+       still low, own Syncs must leave A again within 40 us of the reset and
+       B must keep its interval
    * - ``pdelay_basic`` (planned)
      - tb_ring
      - link delay per port, filter, value held while responses are missing

@@ -98,6 +98,7 @@ package tb_tests_pkg;
   `include "test_runt_flood.svh"
   `include "test_held_egress.svh"
   `include "test_held_refused_sync.svh"
+  `include "test_held_tx_reset_sync.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -512,6 +513,10 @@ package tb_tests_pkg;
       end
       "held_refused_sync": begin
         test_held_refused_sync test = new();
+        return test;
+      end
+      "held_tx_reset_sync": begin
+        test_held_tx_reset_sync test = new();
         return test;
       end
       default: return null;
