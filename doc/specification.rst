@@ -191,10 +191,12 @@ Transmit reset of port A or B (``i_x_tx_rst_n``)
   Such a frame may already have counted TX_BAD or TX_UNDERRUN, because
   those count when its data ends.
   Copies decided for the port while the crossing is inactive are dropped
-  the same way, and no copy is cut through to it. The transparent clock
-  frees the context of a dropped copy's frame when the buffer frees the
-  frame, and every unit that waited for an egress report of that context
-  stops waiting, so no PTP unit waits for a report that will not come. The other ports are not affected.
+  the same way, and no copy is cut through to it. The BMCA stops waiting
+  for the report of a dropped copy of an own Sync at once (Messages as
+  master). The transparent clock frees the context of a dropped copy's
+  frame when the buffer frees the frame, and every unit still waiting for
+  an egress report of that context then stops waiting, so no PTP unit
+  waits for a report that will not come. The other ports are not affected.
 
 A core reset also makes every ring crossing inactive, so the receive and
 transmit sides of A and B behave during it as if their own reset were held.
