@@ -192,8 +192,8 @@ Transmit reset of port A or B (``i_x_tx_rst_n``)
   those count when its data ends.
   Copies decided for the port while the crossing is inactive are dropped
   the same way, and no copy is cut through to it. The BMCA stops waiting
-  for the report of a dropped copy of an own Sync at once (Messages as
-  master). The transparent clock frees the context of a dropped copy's
+  for the report of a dropped copy of an own Sync at once (see Messages as
+  master in `BMCA`_). The transparent clock frees the context of a dropped copy's
   frame when the buffer frees the frame, and every unit still waiting for
   an egress report of that context then stops waiting, so no PTP unit
   waits for a report that will not come. The other ports are not affected.
