@@ -687,6 +687,12 @@ module tb_tx_path;
 
   always @(posedge clk) if (!port_enable) last_disable_cycle <= cycle;
 
+  // A reset low at one edge only is high again at the falling edge that ends the frame, so the
+  // monitor keeps the value the last rising edge sampled.
+  bit tx_reset_taken = 1'b0;
+
+  always @(posedge tx_clk) tx_reset_taken <= !tx_rst_n;
+
   always @(negedge tx_clk) begin
     if (tx_en) begin
       byte unsigned value;
@@ -723,7 +729,7 @@ module tb_tx_path;
       // a disable shortly before or during the frame may cut it
       ring_disabled_in_frame = cycle - last_disable_cycle < 4000 * (mii ? 5 : 1);
       // a transmit reset ends the frame at once, without tx_er
-      ring_reset_in_frame = !tx_rst_n;
+      ring_reset_in_frame = tx_reset_taken;
       last_output_cycle = cycle;
       if (ring_sfd_seen && ring_bytes.size() >= 4) begin
         automatic byte unsigned payload[$] = ring_bytes[0:ring_bytes.size()-5];
