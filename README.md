@@ -313,6 +313,26 @@ reason. None of them makes `make test` fail.
   port may already hold `PTP_CTX_COPIES` such copies. The residence runs
   send event messages far faster than the PTP share is sized for, so some of
   their copies are refused there and fewer messages are checked.
+- A transmit reset of A or B that lasts one or two transmit clock edges
+  can let a copy escape that the buffer reader had already taken. The
+  flush lasts only while the core side of the crossing is inactive (10 to
+  14 core cycles after such a reset), and a copy taken just before the
+  reset can reach the MAC after it is open again. It then leaves as a
+  frame of zeros with its HSR tag and an inverted FCS, and counts TX_FRAMES
+  and TX_BAD instead of TX_TAIL_DROP. A probe of port A at 1 Gb/s hit this
+  in 6 of 327 reset points with one edge and 1 of 328 with two, and in none
+  of 81 each with three and six edges. No test in the test list drives a
+  reset that short.
+- With a transmit reset of a single edge, `a_src_up_holds` and
+  `a_dst_up_holds` of the crossings and `a_bad_closes_frame` of the GMII
+  sender fire in the simulator, because the reset is released at the edge
+  that samples it and their `disable iff` then no longer covers the check.
+  The crossings themselves go through their reset handshake correctly.
+  `tx_path_tx_reset` therefore holds its resets for 2 to 20 edges.
+- An own Sync copy that the MAC starts and then ends bad, because the port
+  is disabled in its preamble or in mid-frame or a flush cuts it, still
+  gives its egress report, so a two-step port then gets a Follow_Up for a
+  Sync that did not arrive whole.
 - The testbench flushes the LRE counts with a MODE write only when the model
   says an entry still holds copies, so a difference between the model and
   the design over where a copy sits shows as a lost count.
