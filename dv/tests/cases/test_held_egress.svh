@@ -42,6 +42,32 @@ virtual class test_held_base extends test_ptp_base;
     return count;
   endfunction
 
+  function bit [15:0] sync_seq(bytes_t frame);
+    return get16(frame, type_at(frame) + 32);
+  endfunction
+
+  // Index of the first own Sync on a port with its time at or after from_ps, -1 for none
+  function int first_sync(int port, longint from_ps, output longint at_ps);
+    bytes_t frame;
+    for (int i = 0; i < log_size(port); i++) begin
+      frame = log_frame(port, i, at_ps);
+      if (at_ps >= from_ps && is_sync(frame, env.own_mac)) return i;
+    end
+    at_ps = -1;
+    return -1;
+  endfunction
+
+  // Waits for an own Sync on a port whose time is at or after from_ps
+  task next_sync(int port, longint from_ps, output longint at_ps);
+    longint limit_ps = $time + 4 * longint'(sync_us) * 1_000_000;
+    while ($time < limit_ps) begin
+      if (first_sync(port, from_ps, at_ps) >= 0) return;
+      env.delay_ns(100);
+    end
+    env.scoreboard.error($sformatf("no own Sync left %s in %0d us", port_name(port),
+                                   4 * sync_us));
+  endtask
+
   // The timer runs free of the window, so one Sync more or less than the window holds is in
   // phase with it
   function void check_own(string step, int port, longint from_ps, longint to_ps);

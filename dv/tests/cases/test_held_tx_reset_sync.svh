@@ -25,23 +25,6 @@ class test_held_tx_reset_sync extends test_held_egress;
   // ---------------------------------------------------------------------------
   // FRAMES SEEN
   // ---------------------------------------------------------------------------
-  function bit [15:0] sync_seq(bytes_t frame);
-    int at = 12;
-    if (get16(frame, at) == 16'h892F) at += 6;
-    return get16(frame, at + 2 + 30);
-  endfunction
-
-  // Index of the first own Sync on a port with its time at or after from_ps, -1 for none
-  function int first_sync(int port, longint from_ps, output longint at_ps);
-    bytes_t frame;
-    for (int i = 0; i < log_size(port); i++) begin
-      frame = log_frame(port, i, at_ps);
-      if (at_ps >= from_ps && is_sync(frame, env.own_mac)) return i;
-    end
-    at_ps = -1;
-    return -1;
-  endfunction
-
   function bit long_left_a(bit [15:0] seq);
     bytes_t frame;
     bit [47:0] source;
@@ -52,17 +35,6 @@ class test_held_tx_reset_sync extends test_held_egress;
     end
     return 0;
   endfunction
-
-  // Waits for an own Sync on a port whose time is at or after from_ps
-  task next_sync(int port, longint from_ps, output longint at_ps);
-    longint limit_ps = $time + 4 * longint'(INTERVAL_US) * 1_000_000;
-    while ($time < limit_ps) begin
-      if (first_sync(port, from_ps, at_ps) >= 0) return;
-      env.delay_ns(100);
-    end
-    env.scoreboard.error($sformatf("no own Sync left %s in %0d us", port_name(port),
-                                   4 * INTERVAL_US));
-  endtask
 
   // ---------------------------------------------------------------------------
   // ROUND
