@@ -2144,6 +2144,20 @@ six port pairs at 1000 or 100 Mb/s, or leaves the target.
        path or on the wire, as judged from A's pins. While ``tready`` is
        still low, own Syncs must leave A again within 40 us of the reset and
        B must keep its interval
+   * - ``held_link_drop_sync``
+     - tb_node
+     - MASTER on A, B and C at 1 Gb/s with Syncs every 16 us. Ten writes of
+       SYNC_INTERVAL, 100 ns apart in phase, give the lag from the request of
+       an own Sync to its SFD on B, since the timer ticks each microsecond
+       whatever the write. In each of 27 rounds ``tready`` goes low after an
+       own Sync on C, and the link of A drops for 1.5 us at 300 ns before to
+       1,000 ns after the predicted request of the next Sync, in steps of
+       50 ns. ANNOUNCE_INTERVAL is 4 us until A is MASTER again. A Sync that
+       leaves B and not A, with the link dropped at or after its request, had
+       no copy made for A, and at least one round must meet this. While
+       ``tready`` is still low, an own Sync must leave A within 33 us of A
+       showing MASTER again, and B must keep its interval. C must keep the
+       round's Sync
    * - ``pdelay_basic`` (planned)
      - tb_ring
      - link delay per port, filter, value held while responses are missing

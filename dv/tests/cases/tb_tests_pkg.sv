@@ -99,6 +99,7 @@ package tb_tests_pkg;
   `include "test_held_egress.svh"
   `include "test_held_refused_sync.svh"
   `include "test_held_tx_reset_sync.svh"
+  `include "test_held_link_drop_sync.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -517,6 +518,10 @@ package tb_tests_pkg;
       end
       "held_tx_reset_sync": begin
         test_held_tx_reset_sync test = new();
+        return test;
+      end
+      "held_link_drop_sync": begin
+        test_held_link_drop_sync test = new();
         return test;
       end
       default: return null;
