@@ -1122,7 +1122,7 @@ BMCA_CTRL, DATASET_0, DATASET_1, UTC_OFFSET
 SYNC_INTERVAL, ANNOUNCE_INTERVAL
   An interval of 0 stops that message. A new value restarts the interval of
   its message, so after the write the next message is due one new interval
-  later.
+  later, less up to 1 us of the node's microsecond tick phase.
 
 SERVO_CTRL, SERVO_KP, SERVO_KI, STEP_THRESHOLD, COMBINE_WINDOW, HOLDOVER_TIME
   With SERVO_EN low the time base follows the TB_ADDEND registers and the

@@ -2232,10 +2232,11 @@ Messages as master
   While at least one port is MASTER, a Sync is due every SYNC_INTERVAL
   microseconds and an Announce every ANNOUNCE_INTERVAL microseconds. An
   Announce goes to the set of ports in MASTER state when it is requested.
-  The timers count down and run whatever the port states. A write that
-  changes an interval restarts its timer, so the first message of the new
-  interval is due one new interval after the write, and an interval of 0
-  stops the messages of its kind. The requests share one request register to
+  The timers count down the node's microsecond ticks and run whatever the
+  port states. A write that changes an interval restarts its timer, so the
+  first message of the new interval is due one new interval after the
+  write, less the part of a microsecond that the tick phase takes off (up
+  to 1 us). An interval of 0 stops the messages of its kind. The requests share one request register to
   the generator, and a Follow_Up goes first, then a Sync, then an Announce.
 
   Every own message carries sourcePortIdentity {CLOCK_ID, 1}, one identity
