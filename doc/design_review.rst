@@ -691,5 +691,5 @@ yet.
      - high
      - The forwarding engine, the buffer and the transmit path name every
        copy they let go without a report, and the port stops owing at once.
-     - ``held_refused_sync``, ``held_tx_reset_sync``, ``bqm_unit``,
-       ``tx_path_short_disable``
+     - ``held_refused_sync``, ``held_tx_reset_sync``,
+       ``held_link_drop_sync``, ``bqm_unit``, ``tx_path_tx_reset``
