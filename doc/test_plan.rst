@@ -993,10 +993,9 @@ about two rows to every RTL file that had none (M55 to M104), 27 files in
 all. A row whose test is a listed known issue is planted but not run, and it
 is reported as pending until the test passes.
 
-The last run of every row was the ``make ci`` run on commit c646708 of this
-release, which picked every row because the table had changed. It gave the
-tally below. The rows counted equivalent were not proved again in that run
-(see `Release runs`_).
+The last run of every row was ``make mutants`` on commit 8467dd4 of this
+release. It gave the tally below. The rows counted equivalent were not
+proved again in that run (see `Release runs`_).
 
 .. list-table::
    :header-rows: 1
@@ -1144,8 +1143,8 @@ was not run.
      - see `Mutants`_
    * - ``make synth``
      - the whole node at the slow corner, 384 MHz
-     - met on commit aa15a1b, worst +76.3 ps on ``core_clk`` in the slew
-       window of receive parser B (392,408 cells, 115,952 um2)
+     - met on commit 8467dd4, worst +70.3 ps on ``core_clk`` in the slew
+       window of receive parser B (394,143 cells, 116,092 um2)
    * - ``make pnr``
      - the whole node laid out from one config and the node's SDC, checked
        at both corners, at the GMII transmit pins and for the shift of the

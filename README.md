@@ -112,7 +112,7 @@ make regress
 `make ci` runs the lint and the synthesis lint, and then, in one parallel
 make with the longest runs first, the tests named in `dv/tests/ci.list`, every
 formal task and the mutant rows whose RTL file changed since the last full
-mutant run. The last full mutant run was on commit 1fc0929. `dv/mutants/pick.py`
+mutant run. The last full mutant run was on commit 8467dd4. `dv/mutants/pick.py`
 reads that sentence, and picks every row when the sentence or its commit is
 missing or when the mutant table changed since that commit. The CI tests are
 every unit testbench line, short runs of the ring, QuadBox and LAN tops, one
@@ -153,11 +153,11 @@ a machine shared with other jobs.
 | 1fc0929 | 8 | 143 tests, 14 formal tasks, all 104 mutant rows, because the mutant table had changed, beside a full `make test` and two equivalence proofs | 1,849 s |
 
 When the mutant table changes, CI runs every row, and that case was not
-timed on 2 cores. The run on 1fc0929 is the last full mutant run: 84
-killed, 18 counted equivalent and 2 waived. It took more than the 30
-minutes that CI may take on 8 cores, on a machine that also ran the full
-test list. A landing that changes no RTL file and not the mutant table runs
-no mutant row. `make regress` has not yet run
+timed on 2 cores. The run on 1fc0929 took more than the 30 minutes that CI
+may take on 8 cores, on a machine that also ran the full test list. The last
+full mutant run is `make mutants` on 8467dd4: 84 killed, 18 counted
+equivalent and 2 waived. A landing that changes no RTL file and not the
+mutant table runs no mutant row. `make regress` has not yet run
 in one call, and the last runs of its parts are given in the test plan
 (Release runs).
 
@@ -179,9 +179,9 @@ The commands of the simulator and the synthesis and layout tools are in
 | Slave time error against the grandmaster model after lock, six nodes of the ring top, grandmasters behind two interlinks, peer delay on | within 30 ns (specification, Targets) plus 2 ns of uncorrected path error | max 2.98 ns time of day, 4.84 ns 1PPS and sampling pulse | `make test` (ring_clock_lock) |
 | One grandmaster per LAN in the PRP pair, the better one stopped | failover within the Announce receipt timeout (7.81 ms), within the bound while locked | LAN B's grandmaster followed 7.60 ms after the stop and locked at 7.64 ms, max 2.41 ns on LAN B's grandmaster | `make test` (lan_clock_failover) |
 | Time error with both paths against one path, same seeded error of plus or minus 20 ns per path | both paths smaller | standard deviation 6.140 ns with both paths, 10.811 ns with one (ratio 0.568, pooled over two nodes) | `make test` (lan_clock_jitter) |
-| Core clock at the slow corner, before layout | 384 MHz, no negative slack | met, worst +76.3 ps on `core_clk` (receive parser B's slew window), +2,403 ps receive and +5,327 ps transmit clocks, on commit aa15a1b | `make synth` |
+| Core clock at the slow corner, before layout | 384 MHz, no negative slack | met, worst +70.3 ps on `core_clk` (receive parser B's slew window), +2,403 ps receive and +5,327 ps transmit clocks, on commit 8467dd4 | `make synth` |
 | Whole node after layout, both corners | every net routed, no router DRC, no negative setup or hold slack, the shift of each SFD and transmit start crossing within plus or minus 150 ps (specification, Ingress timestamp error) | 0 DRC, 0 unrouted nets, worst setup +21.8 ps (WC) and +129.2 ps (BC), worst hold +88.4 ps (WC) and +15.1 ps (BC), GMII transmit hold window met by +944.4 / +203.6 ps at WC / BC, crossing shifts from -14.5 ps (BC) to +130.3 ps (WC), 691,355 cells on 141,318 um2, routed netlist proved equal to its RTL, 15 minutes in all on `aa15a1b` on a machine shared with other jobs | `make pnr` |
-| Full node | | 392,408 cells, 97,709 registers, 116 RAM and register file macros, 115,952 um2, on commit aa15a1b | `make synth` |
+| Full node | | 394,143 cells, 97,771 registers, 116 RAM and register file macros, 116,092 um2, on commit 8467dd4 | `make synth` |
 | Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | lines 99.1 % (3,334 of 3,365) and branches 97.2 % (1,952 of 2,008) in total over 86 runs on commit 5a67607; 5 file figures under 90 %; of 595 cover points 547 hit, 40 excluded with reasons and 8 open, each gap listed with its reason (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; all 14 tasks passed, 329 s on 8 cores shared with other runs | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); this release changed the files of M17, M22 and M30: the proofs of M17 and M30 passed again on this RTL, and that of M22 fails (Known issues) | `make ci` on 1fc0929, `make equiv` |
