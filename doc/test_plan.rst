@@ -1117,10 +1117,18 @@ was not run.
        1,000-frame ingress timestamp runs at 100 and 10 Mb/s and from the
        interlink (``ingress_ts_100_long``, ``ingress_ts_10_long``,
        ``ingress_ts_interlink_long``)
-     - the 195 lines on commit 0a85bc3 of this release, all passed. The
-       figures of the README come from this run, among them the residence
-       union of 11 runs (13,118 event messages, max 2.570 ns, mean
-       0.009 ns) and the 1,000-frame ingress timestamp runs
+     - the 195 lines on commit 0a85bc3 of the previous release, all
+       passed. The figures of the README come from this run, among them the
+       1,000-frame ingress timestamp runs. On this release's RTL the whole
+       list was not run in one call. Besides the CI list, more lines
+       passed on commits with this release's RTL (listed in the README's
+       CI runs), among them all eleven
+       residence runs, whose union is the same as before (13,118 event
+       messages, max 2.570 ns, mean 0.009 ns), ``ring_clock_lock``,
+       ``lan_clock_jitter`` and ``lan_clock_failover``. The three
+       1,000-frame ingress timestamp runs, the ring and QuadBox lines other
+       than ``ring``, ``quad_backpressure``, ``quad_reset_mid_frame`` and
+       ``quad_skew``, and the random-start seed lines were not run
    * - ``make seeds``
      - seeds 1001 to 1020 of the eight transmit path lines, ``tc_unit``,
        ``tc_unit_rand``, and the node tests ``basic_danh_rand``,
@@ -1149,10 +1157,12 @@ was not run.
      - the whole node laid out from one config and the node's SDC, checked
        at both corners, at the GMII transmit pins and for the shift of the
        timestamp crossings, and the routed netlist proved equal to its RTL
-     - passed on commit aa15a1b in 15 minutes on a shared machine: worst
-       setup +21.8 ps (WC), worst hold +15.1 ps (BC), crossing shifts
-       -14.5 to +130.3 ps, 0 router DRC. ``make pnr-units`` was not run on
-       this RTL
+     - failed on commit ee8b71f: the layout met every check at both
+       corners (worst setup +3.0 ps at WC, worst hold +37.3 ps at BC,
+       crossing shifts -28.2 to +149.3 ps, 0 router DRC), but the
+       equivalence check gave no answer within its 1,800 s budget, and a
+       rerun with 7,200 s gave none in the time it had (README, Known
+       issues). ``make pnr-units`` was not run on this RTL
    * - ``make gate`` run ``danh_x``
      - the synthesized netlist from unknown registers through
        ``basic_danh`` with 2 random frames, every control output known in
@@ -1169,10 +1179,11 @@ was not run.
      - every equivalence proof of the mutant table from scratch in its own
        build folder
      - not run in full on this release's RTL. Of the proofs whose file
-       this release changed, M30 (about 2 minutes) and M17 (16 minutes)
-       passed again on commit 0a85bc3 with ``make equiv
-       EQUIV_MUTANTS=...``. M22 passes on commit 659f0d3 and fails on this
-       RTL in 21 of 381 partitions, which the README lists
+       this release changed, M73 (27 s) and M56 (69 s) passed again on
+       commit 8467dd4 with ``make equiv EQUIV_MUTANTS=...``. M17 had not
+       finished after 75 minutes there, and M22 was not run. M22 passes on
+       commit 659f0d3 and failed on the previous release's RTL in 21 of
+       381 partitions, which the README lists
    * - ``make model``
      - the two Murphi models
      - not run since the RTL changes of this release

@@ -180,11 +180,11 @@ The commands of the simulator and the synthesis and layout tools are in
 | One grandmaster per LAN in the PRP pair, the better one stopped | failover within the Announce receipt timeout (7.81 ms), within the bound while locked | LAN B's grandmaster followed 7.60 ms after the stop and locked at 7.64 ms, max 2.41 ns on LAN B's grandmaster | `make test` (lan_clock_failover) |
 | Time error with both paths against one path, same seeded error of plus or minus 20 ns per path | both paths smaller | standard deviation 6.140 ns with both paths, 10.811 ns with one (ratio 0.568, pooled over two nodes) | `make test` (lan_clock_jitter) |
 | Core clock at the slow corner, before layout | 384 MHz, no negative slack | met, worst +70.3 ps on `core_clk` (receive parser B's slew window), +2,403 ps receive and +5,327 ps transmit clocks, on commit 8467dd4 | `make synth` |
-| Whole node after layout, both corners | every net routed, no router DRC, no negative setup or hold slack, the shift of each SFD and transmit start crossing within plus or minus 150 ps (specification, Ingress timestamp error) | 0 DRC, 0 unrouted nets, worst setup +21.8 ps (WC) and +129.2 ps (BC), worst hold +88.4 ps (WC) and +15.1 ps (BC), GMII transmit hold window met by +944.4 / +203.6 ps at WC / BC, crossing shifts from -14.5 ps (BC) to +130.3 ps (WC), 691,355 cells on 141,318 um2, routed netlist proved equal to its RTL, 15 minutes in all on `aa15a1b` on a machine shared with other jobs | `make pnr` |
+| Whole node after layout, both corners | every net routed, no router DRC, no negative setup or hold slack, the shift of each SFD and transmit start crossing within plus or minus 150 ps (specification, Ingress timestamp error) | 0 DRC, 0 unrouted nets, worst setup +3.0 ps (WC) and +120.3 ps (BC), worst hold +96.8 ps (WC) and +37.3 ps (BC), GMII transmit hold window met by +910.5 / +201.3 ps at WC / BC, crossing shifts from -28.2 ps (BC) to +149.3 ps (WC), 699,995 cells on 141,612 um2, on `ee8b71f`, 12 minutes of synthesis and 29 of layout on a machine shared with other jobs; the routed netlist was not proved equal to its RTL (Known issues) | `make pnr` |
 | Full node | | 394,143 cells, 97,771 registers, 116 RAM and register file macros, 116,092 um2, on commit 8467dd4 | `make synth` |
 | Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | lines 99.1 % (3,334 of 3,365) and branches 97.2 % (1,952 of 2,008) in total over 86 runs on commit 5a67607; 5 file figures under 90 %; of 595 cover points 547 hit, 40 excluded with reasons and 8 open, each gap listed with its reason (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; all 14 tasks passed, 329 s on 8 cores shared with other runs | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); this release changed the files of M17, M22 and M30: the proofs of M17 and M30 passed again on this RTL, and that of M22 fails (Known issues) | `make ci` on 1fc0929, `make equiv` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); this release changed the files of M17, M22, M56 and M73: the proofs of M56 and M73 passed again on this RTL, that of M17 did not finish and that of M22 was not rerun (Known issues) | `make mutants` on 8467dd4, `make equiv` |
 
 ## Known issues
 
@@ -251,14 +251,28 @@ reason. None of them makes `make test` fail.
   first clock edge. It is fixed, and the 12 seeds have lines of their own
   in the test list. CI and
   `make mutants` count the rows proved equivalent as equivalent without
-  proving them again. This release changed the files of M17, M22 and M30.
-  The proof of M22 passes on the previous RTL (commit 659f0d3) but fails on
-  this one in 21 of 381 partitions (`o_rd_desc`, `o_info_addr`,
-  `o_ref_dec_handle`), each with a counterexample in the first frame of a
-  combinational partition. That points to a net that the checker no longer
-  matches after the new `o_cells_ret_ctx` output rather than to a
-  difference in behaviour, but it was not traced, so M22 stands as
-  equivalent only by the argument in `dv/mutants/exempt.tsv`.
+  proving them again. This release changed the files of M17, M22, M56 and
+  M73. The proofs of M56 and M73 passed again on this RTL (`make equiv
+  EQUIV_MUTANTS=...`). The proof of M17 had not finished after 75 minutes
+  on this RTL, held in one partition (`app_valid.0`), with two jobs on a
+  machine shared with other runs. It passed in 16 minutes on the previous
+  release's RTL. The proof of M22 was not run on this RTL. It passes on
+  commit 659f0d3 but failed on the previous release's RTL in 21 of 381
+  partitions (`o_rd_desc`, `o_info_addr`, `o_ref_dec_handle`), each with a
+  counterexample in the first frame of a combinational partition. That
+  points to a net that the checker no longer matches after the
+  `o_cells_ret_ctx` output rather than to a difference in behaviour, but it
+  was not traced. M17 and M22 stand as equivalent only by the arguments in
+  `dv/mutants/exempt.tsv`.
+- The routed netlist of this release's layout (`make pnr` on ee8b71f) is
+  not proved equal to its RTL. The check of `make pnr` gave no answer within
+  its budget of 1,800 s, with none of its compare points decided, and a
+  second run of the same job with a budget of 7,200 s had given none after
+  4,000 s when this release landed. The same check proved the previous
+  release's layout in 142 s. The cause was not found. The layout met every
+  other sign-off check at both corners, with the worst setup slack at WC
+  only +3.0 ps and the largest crossing shift +149.3 ps against the limit
+  of 150 ps.
 - The servo drops a Sync sample whose combination window closes while the
   loop is still busy with the previous one, and a Sync that was not admitted
   gives no sample.
