@@ -1120,15 +1120,17 @@ was not run.
      - the 195 lines on commit 0a85bc3 of the previous release, all
        passed. The figures of the README come from this run, among them the
        1,000-frame ingress timestamp runs. On this release's RTL the whole
-       list was not run in one call. Besides the CI list, more lines
-       passed on commits with this release's RTL (listed in the README's
-       CI runs), among them all eleven
-       residence runs, whose union is the same as before (13,118 event
-       messages, max 2.570 ns, mean 0.009 ns), ``ring_clock_lock``,
-       ``lan_clock_jitter`` and ``lan_clock_failover``. The three
-       1,000-frame ingress timestamp runs, the ring and QuadBox lines other
-       than ``ring``, ``quad_backpressure``, ``quad_reset_mid_frame`` and
-       ``quad_skew``, and the random-start seed lines were not run
+       list was not run in one call. Besides the CI list, 31 more lines
+       passed: all nine residence runs outside it (so the union of all
+       eleven is the same as before, 13,118 event messages, max 2.570 ns,
+       mean 0.009 ns), ``ring_clock_lock``, ``lan_clock_jitter``,
+       ``lan_clock_failover``, the BMCA, transmit reset and cut-through
+       lines outside it, the short peer delay lines, ``ring``,
+       ``ring_mode_change``, ``ring_reboot_seq``, ``ring_node_table``,
+       ``quad_backpressure``, ``quad_reset_mid_frame`` and ``quad_skew``.
+       The three 1,000-frame ingress timestamp runs, the other ring lines,
+       ``reset_cover``, ``time_reaim``, ``sup_send_prp``,
+       ``servo_model_short`` and the random-start seed lines were not run
    * - ``make seeds``
      - seeds 1001 to 1020 of the eight transmit path lines, ``tc_unit``,
        ``tc_unit_rand``, and the node tests ``basic_danh_rand``,
@@ -1161,8 +1163,8 @@ was not run.
        corners (worst setup +3.0 ps at WC, worst hold +37.3 ps at BC,
        crossing shifts -28.2 to +149.3 ps, 0 router DRC), but the
        equivalence check gave no answer within its 1,800 s budget, and a
-       rerun with 7,200 s gave none in the time it had (README, Known
-       issues). ``make pnr-units`` was not run on this RTL
+       rerun with 7,200 s ended after 4,188 s with no proof and no
+       difference (README, Known issues). ``make pnr-units`` was not run on this RTL
    * - ``make gate`` run ``danh_x``
      - the synthesized netlist from unknown registers through
        ``basic_danh`` with 2 random frames, every control output known in

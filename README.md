@@ -266,10 +266,13 @@ reason. None of them makes `make test` fail.
   `dv/mutants/exempt.tsv`.
 - The routed netlist of this release's layout (`make pnr` on ee8b71f) is
   not proved equal to its RTL. The check of `make pnr` gave no answer within
-  its budget of 1,800 s, with none of its compare points decided, and a
-  second run of the same job with a budget of 7,200 s had given none after
-  4,000 s when this release landed. The same check proved the previous
-  release's layout in 142 s. The cause was not found. The layout met every
+  its budget of 1,800 s, with none of its compare points decided. A second
+  run of the same job with a budget of 7,200 s ended after 4,188 s with no
+  proof and no difference, because it found no relation between the
+  registers of the two netlists, and the checker suggested naming the
+  resets in the job. The same check proved the previous release's layout
+  in 142 s. The cause was not found, and a run with the resets named was
+  not tried. The layout met every
   other sign-off check at both corners, with the worst setup slack at WC
   only +3.0 ps and the largest crossing shift +149.3 ps against the limit
   of 150 ps.
