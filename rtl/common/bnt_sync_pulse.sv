@@ -126,10 +126,14 @@ module bnt_sync_pulse (
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // A reset of one edge is released at the edge that samples it, where disable iff no
+  // longer holds, so the checks across an edge start only with the reset seen high.
   a_src_up_holds :
-  assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n) src_up_r |=> src_up_r);
+  assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n)
+    i_src_rst_n && src_up_r |=> src_up_r);
   a_dst_up_holds :
-  assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n) dst_up_r |=> dst_up_r);
+  assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n)
+    i_dst_rst_n && dst_up_r |=> dst_up_r);
   a_src_active_up :
   assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n) o_src_active |-> src_up_r);
   a_dst_active_up :

@@ -326,14 +326,16 @@ module bnt_tx_gmii
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n) start |-> i_word.nbytes != '0);
   a_one_end_event :
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n) !(o_bad && o_underrun));
+  // The checks across an edge start only with the reset seen high, because a reset of
+  // one edge is released at the edge that samples it.
   a_bad_closes_frame :
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n)
-    o_bad |=> (state_r == ST_FCS) && bad_r);
+    i_tx_rst_n && o_bad |=> (state_r == ST_FCS) && bad_r);
   a_end_not_start :
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n) !(o_end && start));
   a_end_closes_frame :
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n)
-    o_end && !o_skip |=> state_r == ST_GAP);
+    i_tx_rst_n && o_end && !o_skip |=> state_r == ST_GAP);
   a_gap_after_frame :
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n)
     o_tx_en && (state_r == ST_GAP) |=> !o_tx_en);
