@@ -261,6 +261,9 @@ module bnt_node
   logic                                                             release_valid;
   handle_t                                                          release_handle;
   logic                    [   NUM_EGRESS-1:0]                      egress_idle;
+  /* verilator lint_off UNUSEDSIGNAL */  // the interlink has no flush
+  logic                    [   NUM_EGRESS-1:0]                      egress_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   tx_word_t                [   NUM_EGRESS-1:0]                      rd_word;
   logic                    [   NUM_EGRESS-1:0]                      rd_valid;
   logic                    [   NUM_EGRESS-1:0]                      rd_ready;
@@ -287,6 +290,7 @@ module bnt_node
   logic                    [   NUM_EGRESS-1:0]                      own_drop;
   logic                    [   NUM_EGRESS-1:0]                      wrong_lan;
   logic                    [     NUM_RING-1:0]                      tx_active;
+  logic                    [     NUM_RING-1:0]                      tx_flush;
 
   // supervision and node table
   nt_note_t                [     NUM_RING-1:0]                      nt_note;
@@ -372,6 +376,7 @@ module bnt_node
       .i_release_valid    (release_valid),
       .i_release_handle   (release_handle),
       .o_egress_idle      (egress_idle),
+      .o_egress_busy      (egress_busy),
       .o_rd_word          (rd_word),
       .o_rd_valid         (rd_valid),
       .i_rd_ready         (rd_ready),
@@ -386,7 +391,7 @@ module bnt_node
   );
 
   // A transmit side in reset flushes its queue; the interlink has no reset of its own.
-  assign egress_flush = {1'b0, ~tx_active};
+  assign egress_flush = {1'b0, tx_flush};
 
   bnt_dup u_dup (
       .i_clk         (i_clk),
@@ -674,6 +679,12 @@ module bnt_node
   logic      [  NUM_RING-1:0] mac_bad;  // TX_BAD of the ring ports
   logic      [  NUM_RING-1:0] mac_frame;  // TX_FRAMES of the ring ports
   logic      [  NUM_RING-1:0] mac_tail_drop;  // copies lost in the transmit crossing
+  /* verilator lint_off UNUSEDSIGNAL */  // the interlink has no flush
+  logic      [NUM_EGRESS-1:0] path_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [  NUM_RING-1:0] port_busy;  // a copy taken by the reader is not yet at the MAC
+
+  assign port_busy = egress_busy[NUM_RING-1:0] | path_busy[NUM_RING-1:0];
 
   for (genvar port = 0; port < NUM_EGRESS; port++) begin : g_tx_path
     bnt_tx_path #(
@@ -709,7 +720,8 @@ module bnt_node
         .o_cut_end_sa  (cut_end_sa[port]),
         .o_cut_end_seq (cut_end_seq[port]),
         .o_tx_frame    (tx_frame[port]),
-        .o_tx_bad      (tx_bad[port])
+        .o_tx_bad      (tx_bad[port]),
+        .o_busy        (path_busy[port])
     );
   end
 
@@ -730,6 +742,8 @@ module bnt_node
       .o_tail_drop (mac_tail_drop[RING_A]),
       .i_drop_busy (tail_drop[PORT_A]),
       .o_active    (tx_active[RING_A]),
+      .i_path_busy (port_busy[RING_A]),
+      .o_flush     (tx_flush[RING_A]),
       .i_tx_clk    (i_a_tx_clk),
       .i_tx_rst_n  (i_a_tx_rst_n),
       .o_txd       (o_a_txd),
@@ -754,6 +768,8 @@ module bnt_node
       .o_tail_drop (mac_tail_drop[RING_B]),
       .i_drop_busy (tail_drop[PORT_B]),
       .o_active    (tx_active[RING_B]),
+      .i_path_busy (port_busy[RING_B]),
+      .o_flush     (tx_flush[RING_B]),
       .i_tx_clk    (i_b_tx_clk),
       .i_tx_rst_n  (i_b_tx_rst_n),
       .o_txd       (o_b_txd),

@@ -250,6 +250,7 @@ module tb_tx_path;
     logic     [15:0] cut_end_seq;
     logic            tx_frame;
     logic            tx_bad;
+    logic            busy;
     /* verilator lint_on UNUSEDSIGNAL */
 
     bnt_tx_path #(
@@ -285,9 +286,22 @@ module tb_tx_path;
         .o_cut_end_sa  (cut_end_sa),
         .o_cut_end_seq (cut_end_seq),
         .o_tx_frame    (tx_frame),
-        .o_tx_bad      (tx_bad)
+        .o_tx_bad      (tx_bad),
+        .o_busy        (busy)
     );
   end
+
+  // The driver stands in for the buffer reader, which holds a copy from its first word
+  // to its last, so the MAC's flush lasts until the driver has given the whole copy.
+  logic ring_copy_open = 1'b0;
+  logic ring_busy;
+
+  always @(posedge clk) begin
+    if (!rst_n) ring_copy_open <= 1'b0;
+    else if (in_valid[RING] && in_ready[RING]) ring_copy_open <= !in_word[RING].eof;
+  end
+
+  assign ring_busy = g_path[RING].busy || in_valid[RING] || ring_copy_open;
 
   // The writer here never stalls a frame for longer than the transmit FIFO holds, so the
   // MAC must never run dry, with or without port disables.
@@ -313,6 +327,8 @@ module tb_tx_path;
       .o_tail_drop (),
       .i_drop_busy (1'b0),
       .o_active    (active[RING]),
+      .i_path_busy (ring_busy),
+      .o_flush     (),
       .i_tx_clk    (tx_clk),
       .i_tx_rst_n  (tx_rst_n),
       .o_txd       (txd),

@@ -25,6 +25,7 @@ module bnt_bqm
     input  logic                                i_release_valid,
     input  handle_t                             i_release_handle,
     output logic              [ NUM_EGRESS-1:0] o_egress_idle,
+    output logic              [ NUM_EGRESS-1:0] o_egress_busy,  // a taken copy is not yet out
     // readers
     output tx_word_t          [ NUM_EGRESS-1:0] o_rd_word,
     output logic              [ NUM_EGRESS-1:0] o_rd_valid,
@@ -600,6 +601,8 @@ module bnt_bqm
       o_egress_idle[p] = (pframes[p] == '0) && !busy[p];
     end
   end
+
+  assign o_egress_busy = busy;
 
   // ---------------------------------------------------------------------------
   // CONTEXT COPIES

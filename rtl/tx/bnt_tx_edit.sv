@@ -11,7 +11,8 @@ module bnt_tx_edit
     output mac_word_t o_word,
     output logic      o_word_valid,
     input  logic      i_word_ready,
-    output tx_desc_t  o_desc         // frame of o_word, loaded with its first word
+    output tx_desc_t  o_desc,        // frame of o_word, loaded with its first word
+    output logic      o_busy         // a frame is inside
 );
 
   localparam int WORD_INDEX_W = LEN_W - 2;  // output word index
@@ -463,6 +464,7 @@ module bnt_tx_edit
   assign o_word       = out_r;
   assign o_word_valid = out_valid_r;
   assign o_desc       = out_desc_r;
+  assign o_busy       = (state_r != ST_IDLE) || out_valid_r;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -20,6 +20,8 @@ module bnt_tx_mac
     output logic            o_tail_drop,   // strobe per frame lost to the crossing (TX_TAIL_DROP)
     input  logic            i_drop_busy,   // another TX_TAIL_DROP strobe in this cycle
     output logic            o_active,
+    input  logic            i_path_busy,   // a copy taken for this port is still on its way
+    output logic            o_flush,       // the core drops the copies of this port
     input  logic            i_tx_clk,
     input  logic            i_tx_rst_n,
     output logic      [7:0] o_txd,
@@ -37,9 +39,13 @@ module bnt_tx_mac
   // ---------------------------------------------------------------------------
   // Words are taken and dropped while the crossing is down or the port is disabled,
   // so the buffer can flush the port's queue.
+  // The flush outlasts the crossing until the reader and the transmit path hold no
+  // copy. A copy taken just before a reset of one or two edges can otherwise reach
+  // this side after the crossing is up again and leave as a frame.
   localparam mac_word_t CLOSE_WORD = '{data: '0, sof: 1'b0, eof: 1'b1, nbytes: '0, bad: 1'b1};
 
   logic      run_r;  // out of reset, so no word is taken in reset
+  logic      flush_r;  // crossing was down and a copy taken before may still come
   logic      wr_ready;
   logic      wr_active;
   logic      wr_open;
@@ -63,7 +69,7 @@ module bnt_tx_mac
 
   // Words enter the crossing only while every event crossing is up, so that each frame
   // written gives exactly one start or skip event.
-  assign wr_open = o_active && i_enable;
+  assign wr_open = o_active && i_enable && !flush_r;
 
   // A disable in mid-frame writes an empty bad eof word in place of the next word, so
   // the frame leaves with an inverted FCS and the sender never waits for the rest. The
@@ -130,13 +136,26 @@ module bnt_tx_mac
       && end_active;
   assign o_open = wr_open;
 
+  // FLUSH
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= 1'b1;
+    end else if (!o_active) begin
+      flush_r <= 1'b1;
+    end else if (!i_path_busy) begin
+      flush_r <= 1'b0;
+    end
+  end
+
+  assign o_flush = !o_active || flush_r;
+
   // ---------------------------------------------------------------------------
   // FRAME COUNTS
   // ---------------------------------------------------------------------------
   // A frame is decided at its first word. One written into the crossing counts sent at
   // its end event, and one still without an end when the end crossing goes down was cut
-  // or lost by the transmit reset. A first word dropped here counts sent while the
-  // crossing is up (port disabled) and lost otherwise.
+  // or lost by the transmit reset. A first word dropped here counts lost in a flush and
+  // sent otherwise (port disabled).
   logic                sof_take;
   logic                sof_write;
   logic                sof_drop;
@@ -148,7 +167,7 @@ module bnt_tx_mac
   assign sof_take    = take && i_word.sof;
   assign sof_write   = sof_take && write && !closing;
   assign sof_drop    = sof_take && !(write && !closing);
-  assign lost_new    = (end_active ? '0 : open_frames_r) + FRAMES_W'(sof_drop && !o_active);
+  assign lost_new    = (end_active ? '0 : open_frames_r) + FRAMES_W'(sof_drop && o_flush);
 
   // A tail drop waits while the buffer strobes TX_TAIL_DROP of this port, because the
   // statistics take one increment per cycle.
@@ -166,7 +185,7 @@ module bnt_tx_mac
       end else begin
         open_frames_r <= open_frames_r + FRAMES_W'(sof_write) - FRAMES_W'(end_pulse);
       end
-      sent_pend_r <= sent_pend_r + FRAMES_W'(end_pulse) + FRAMES_W'(sof_drop && o_active)
+      sent_pend_r <= sent_pend_r + FRAMES_W'(end_pulse) + FRAMES_W'(sof_drop && !o_flush)
           - FRAMES_W'(o_frame);
       lost_pend_r <= lost_pend_r + lost_new - FRAMES_W'(o_tail_drop);
     end
@@ -329,6 +348,8 @@ module bnt_tx_mac
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r && !skid_valid_r |-> o_word_ready);
   a_write_only_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> o_active);
+  a_no_write_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> !o_flush);
   a_skid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     skid_valid_r && !wr_ready && o_active |=> skid_valid_r && $stable(
@@ -343,7 +364,7 @@ module bnt_tx_mac
     (sof_write |-> open_frames_r != '1) and (end_pulse |-> open_frames_r != '0));
   a_sent_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    end_pulse || (sof_drop && o_active) |-> sent_pend_r < FRAMES_W'(2 ** FRAMES_W - 2));
+    end_pulse || (sof_drop && !o_flush) |-> sent_pend_r < FRAMES_W'(2 ** FRAMES_W - 2));
   a_lost_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     {1'b0, lost_pend_r} + {1'b0, lost_new} <= (FRAMES_W + 1)'(2 ** FRAMES_W - 1));

@@ -35,7 +35,8 @@ module bnt_tx_path
     output logic           [MAC_W-1:0] o_cut_end_sa,
     output logic           [SEQ_W-1:0] o_cut_end_seq,
     output logic                       o_tx_frame,      // strobe per copy sent (TX_FRAMES)
-    output logic                       o_tx_bad         // strobe per copy sent bad (TX_BAD)
+    output logic                       o_tx_bad,        // strobe per copy sent bad (TX_BAD)
+    output logic                       o_busy           // a word of a copy is in the path
 );
 
   localparam bit RING = (PORT != PORT_C);
@@ -83,7 +84,8 @@ module bnt_tx_path
       .o_word      (edit_word),
       .o_word_valid(edit_valid),
       .i_word_ready(edit_ready),
-      .o_desc      (out_desc)
+      .o_desc      (out_desc),
+      .o_busy      (o_busy)
   );
 
   // ---------------------------------------------------------------------------
