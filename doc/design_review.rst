@@ -40,8 +40,8 @@ assertion against text that already held. The four changed parts (the own
 Syncs of the BMCA, the limit of PTP copies with a context, the bad one-word
 frame that is not stored and the bound on the shift of the timestamp
 crossings) were then reviewed by a reviewer who saw only the requirements
-and the two specifications (DR-65 to DR-71). DR-72 was found on the RTL
-after that review.
+and the two specifications (DR-65 to DR-71). DR-72 and DR-73 were found
+on the RTL after that review.
 
 Each row names the tests, models and runs of the Bitternut-HSR test plan
 that cover it, by the names used there. A name marked planned has no test
@@ -693,3 +693,15 @@ yet.
        copy they let go without a report, and the port stops owing at once.
      - ``held_refused_sync``, ``held_tx_reset_sync``,
        ``held_link_drop_sync``, ``bqm_unit``, ``tx_path_tx_reset``
+   * - DR-73
+     - A transmit reset of one or two edges keeps the crossing of a ring
+       port inactive for about 12 core cycles. A copy that the buffer
+       reader had taken just before it was ended by the flush with an empty
+       first word, which reached the MAC after the crossing was active again
+       and left as a frame of zeros with its HSR tag and an inverted FCS.
+     - high
+     - The flush of the port lasts until the crossing is active again and
+       the reader and the transmit path hold no copy, and the MAC drops
+       every word meanwhile.
+     - ``tx_reset_one_edge``, ``tx_reset_short_burst``,
+       ``tx_path_tx_reset``

@@ -181,17 +181,21 @@ Receive reset of port A or B (``i_x_rx_rst_n``)
 
 Transmit reset of port A or B (``i_x_tx_rst_n``)
   The frame on the wire is cut and ``o_x_tx_en`` stays low until the
-  crossing is active again. While the crossing is inactive, the core drops
-  every copy queued for that port, counting each in that port's
+  crossing is active again. The port flushes from the cycle in which its
+  crossing goes inactive until the crossing is active again and neither
+  its buffer reader nor its transmit path holds a copy. Meanwhile the core
+  drops every copy queued for that port, counting each in that port's
   TX_TAIL_DROP. A copy that was in transmission counts TX_TAIL_DROP too,
   not TX_FRAMES, and if it was cut-through it clears its forwarded bit.
   This includes a copy whose words were still in the transmit FIFO or in
-  the transmit path. A frame counts TX_FRAMES only once its last FCS byte
+  the transmit path, and one that the buffer reader had taken just before
+  the reset. A copy that the flush drops never leaves the port, also after
+  a reset of one edge. A frame counts TX_FRAMES only once its last FCS byte
   is on the wire, so a frame the reset cuts in its FCS counts TX_TAIL_DROP.
   Such a frame may already have counted TX_BAD or TX_UNDERRUN, because
   those count when its data ends.
-  Copies decided for the port while the crossing is inactive are dropped
-  the same way, and no copy is cut through to it. The BMCA stops waiting
+  Copies decided for the port while it flushes are dropped the same way,
+  and no copy is cut through to it. The BMCA stops waiting
   for the report of a dropped copy of an own Sync at once (see Messages as
   master in `BMCA`_). The transparent clock frees the context of a dropped copy's
   frame when the buffer frees the frame, and every unit still waiting for
@@ -1378,7 +1382,7 @@ and ``two_step`` when it left as a two-step Sync. The report comes before
 the patch word leaves. A copy owing its report keeps the first word of the
 next copy back, so each transmit path owes at most one report at a time,
 and the MAC's start and drop events are matched to copies in order. A copy
-the MAC drops before its start (port disabled, crossing inactive) gives no
+the MAC drops before its start (port disabled or flushing) gives no
 report and leaves unpatched. If the port is disabled after the first word
 of a copy reached the MAC, the MAC ends that frame with a bad end word, so
 it leaves with an inverted FCS and ``tx_er`` instead of running on into the
@@ -1519,7 +1523,7 @@ Context reuse
   copy holds its entry from the cycle in which its first word is presented
   at the path's input until its report has been given, or until the patch
   stage has let it go without a report (no context, port disabled or
-  crossing inactive, MAC drop before the start). The egress queue presents
+  flushing, MAC drop before the start). The egress queue presents
   the first word of a copy before it reads the copy's last word, and the
   buffer frees a frame only after its last copy was read whole, so every
   copy that can still report holds its entry when the free arrives.
