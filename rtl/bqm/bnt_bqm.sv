@@ -25,7 +25,7 @@ module bnt_bqm
     input  logic                                i_release_valid,
     input  handle_t                             i_release_handle,
     output logic              [ NUM_EGRESS-1:0] o_egress_idle,
-    output logic              [ NUM_EGRESS-1:0] o_egress_busy,  // a taken copy is not yet out
+    output logic              [ NUM_EGRESS-1:0] o_egress_busy,  // a copy is being read out
     // readers
     output tx_word_t          [ NUM_EGRESS-1:0] o_rd_word,
     output logic              [ NUM_EGRESS-1:0] o_rd_valid,
@@ -270,6 +270,7 @@ module bnt_bqm
         .o_flush_ctx_valid(flush_ctx_valid[p]),
         .o_flush_ctx      (flush_ctx[p]),
         .o_busy           (busy[p]),
+        .o_copy_busy      (o_egress_busy[p]),
         .o_rd_word        (o_rd_word[p]),
         .o_rd_valid       (o_rd_valid[p]),
         .i_rd_ready       (i_rd_ready[p]),
@@ -601,8 +602,6 @@ module bnt_bqm
       o_egress_idle[p] = (pframes[p] == '0) && !busy[p];
     end
   end
-
-  assign o_egress_busy = busy;
 
   // ---------------------------------------------------------------------------
   // CONTEXT COPIES

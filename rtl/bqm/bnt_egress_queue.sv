@@ -46,6 +46,7 @@ module bnt_egress_queue
     output logic                                       o_flush_ctx_valid,  // dropped copy had a context
     output ptp_ctx_t                                   o_flush_ctx,
     output logic                                       o_busy,
+    output logic                                       o_copy_busy,  // a copy is being read out
     // transmit side
     output tx_word_t                                   o_rd_word,
     output logic                                       o_rd_valid,
@@ -496,6 +497,9 @@ module bnt_egress_queue
         (deq_wait_r && deq_drop_r && is_own_sup(desc_rdata.cls, desc_rdata.in_port));
     o_busy = (rd_state_r != RD_IDLE) || issue_r || push_r || (out_count != '0) || deq_wait_r ||
         drop_pend_r;
+    // Copies dropped at their dequeue send no word, so they keep no flush going.
+    o_copy_busy = (rd_state_r != RD_IDLE) || issue_r || push_r || (out_count != '0) ||
+        (deq_wait_r && !deq_drop_r);
   end
 
   // ---------------------------------------------------------------------------

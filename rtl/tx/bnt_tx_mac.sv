@@ -334,6 +334,20 @@ module bnt_tx_mac
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The flush outlasts the crossing by the reader's slot, its read pipeline and one
+  // maximum frame with a tag and a trailer, which the edit stage may give out whole.
+  localparam int FLUSH_HOLD_MAX = 512;
+
+  int flush_hold_cycles;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !(o_active && flush_r)) begin
+      flush_hold_cycles <= 0;
+    end else begin
+      flush_hold_cycles <= flush_hold_cycles + 1;
+    end
+  end
+
   logic disabled_open_r;  // the open frame saw the port disabled in a cycle without a take
 
   always_ff @(posedge i_clk) begin
@@ -350,6 +364,8 @@ module bnt_tx_mac
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> o_active);
   a_no_write_in_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> !o_flush);
+  a_flush_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_hold_cycles < FLUSH_HOLD_MAX);
   a_skid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     skid_valid_r && !wr_ready && o_active |=> skid_valid_r && $stable(
