@@ -109,6 +109,7 @@ module tb_tx_path;
   frame_c sent[NUM_PATHS][$];  // in the order given to the path
   ptp_ctx_t dropped_ctx[NUM_PATHS][$];  // context copies that never reached the wire
   egress_report_t reports[NUM_PATHS][$];
+  int report_ids[NUM_PATHS][$];  // frame of each report
   int checked[NUM_PATHS];
   int dropped[NUM_PATHS];
   int reported[NUM_PATHS];
@@ -229,9 +230,14 @@ module tb_tx_path;
   logic           report_owed    [NUM_PATHS];
   logic [PTP_CTX_ENTRIES-1:0] ctx_hold [NUM_PATHS];
   logic [PTP_CTX_ENTRIES-1:0] ctx_lost [NUM_PATHS];
+  int             in_id          [NUM_PATHS];  // frame of in_word
   logic           ring_enable = 1'b1;
   logic           pulse_low = 1'b0;
   logic           port_enable;
+  logic           ring_flush;
+  logic           ring_frame;
+  logic           ring_tail_drop;
+  logic           ring_bad;
   logic     [7:0] txd;
   logic           tx_en;
   logic           tx_er;
@@ -291,17 +297,16 @@ module tb_tx_path;
     );
   end
 
-  // The driver stands in for the buffer reader, which holds a copy from its first word
-  // to its last, so the MAC's flush lasts until the driver has given the whole copy.
-  logic ring_copy_open = 1'b0;
+  // The ring driver stands in for the buffer reader, which holds a copy from the cycle it
+  // takes it off the queue to its last word, so the MAC's flush lasts until then. Copies
+  // taken and ended are counted apart, because the end of one copy and the take of the
+  // next can fall in one time step, and Verilator was seen to keep the first of two
+  // nonblocking writes to one flag there.
+  int   ring_taken_off = 0;
+  int   ring_ended = 0;
   logic ring_busy;
 
-  always @(posedge clk) begin
-    if (!rst_n) ring_copy_open <= 1'b0;
-    else if (in_valid[RING] && in_ready[RING]) ring_copy_open <= !in_word[RING].eof;
-  end
-
-  assign ring_busy = g_path[RING].busy || in_valid[RING] || ring_copy_open;
+  assign ring_busy = g_path[RING].busy || in_valid[RING] || (ring_taken_off != ring_ended);
 
   // The writer here never stalls a frame for longer than the transmit FIFO holds, so the
   // MAC must never run dry, with or without port disables.
@@ -322,13 +327,13 @@ module tb_tx_path;
       .o_skip      (skip[RING]),
       .o_open      (open[RING]),
       .o_underrun  (underrun),
-      .o_bad       (),
-      .o_frame     (),
-      .o_tail_drop (),
+      .o_bad       (ring_bad),
+      .o_frame     (ring_frame),
+      .o_tail_drop (ring_tail_drop),
       .i_drop_busy (1'b0),
       .o_active    (active[RING]),
       .i_path_busy (ring_busy),
-      .o_flush     (),
+      .o_flush     (ring_flush),
       .i_tx_clk    (tx_clk),
       .i_tx_rst_n  (tx_rst_n),
       .o_txd       (txd),
@@ -377,6 +382,18 @@ module tb_tx_path;
   // ---------------------------------------------------------------------------
   // DRIVERS
   // ---------------------------------------------------------------------------
+  // In a flush the ring driver does what the buffer's reader does: a copy taken off the
+  // queue is dropped there, and the copy being read ends with an empty bad eof word in
+  // place of its next word. The reader reads the descriptor, frame information and link
+  // before the first word, up to three slots of eight cycles, so that word can be the
+  // empty one. Only one copy is dropped per flush, so that a long reset at 100 Mb/s does
+  // not empty the run.
+  event   ring_dequeued;
+  longint ring_first_word_at = 0;  // cycle the header reads of the copy end
+  bit     ring_emptied[int];  // first word made empty by the flush
+  int     dequeue_drops = 0;
+  int     flush_ends = 0;
+
   task automatic drive(int path);
     for (int id = 0; id < frames; id++) begin
       frame_c frame = build(path, id);
@@ -386,8 +403,20 @@ module tb_tx_path;
       entry[path][frame.desc.ctx] = frame.patch;
       ready_at[path][frame.desc.ctx] = 64'h7FFF_FFFF_FFFF_FFFF;
       sent[path].push_back(frame);
+      if (path == RING) begin
+        if (ring_flush) begin
+          dequeue_drops++;
+          wait (!ring_flush);
+          continue;
+        end
+        ring_taken_off <= ring_taken_off + 1;
+        ring_first_word_at = cycle + $urandom_range(0, 24);
+        -> ring_dequeued;
+        while (cycle < ring_first_word_at) @(posedge clk);
+      end
       for (int index = 0; index < words; index++) begin
         tx_word_t word = '0;
+        bit       flushed;
         for (int lane = 0; lane < 8; lane++) begin
           if (index * 8 + lane < frame.data.size()) begin
             word.data[8*lane+:8] = frame.data[index*8+lane];
@@ -398,13 +427,25 @@ module tb_tx_path;
         word.nbytes = word.eof ? NBYTES_W'(frame.data.size() - index * 8) : NBYTES_W'(8);
         word.bad    = word.eof && frame.bad;
         while ($urandom_range(0, 3) == 0) @(posedge clk);
+        flushed = (path == RING) && ring_flush;
+        if (flushed) begin
+          word     = '0;
+          word.sof = index == 0;
+          word.eof = 1'b1;
+          word.bad = 1'b1;
+          if (index == 0) ring_emptied[id] = 1'b1;
+          flush_ends++;
+        end
         in_word[path]  <= word;
         in_desc[path]  <= frame.desc;
+        in_id[path]    <= id;
         in_valid[path] <= 1'b1;
         @(posedge clk);
         while (!in_ready[path]) @(posedge clk);
         if (index == 0) ready_at[path][frame.desc.ctx] = cycle + frame.ready_delay;
         in_valid[path] <= 1'b0;
+        if (path == RING && word.eof) ring_ended <= ring_ended + 1;
+        if (flushed) break;
       end
       // Some gaps let the ring path drain, so that a copy meets an entry that is not ready
       if ($urandom_range(0, 7) == 0) begin
@@ -418,6 +459,7 @@ module tb_tx_path;
       in_valid[path] = 1'b0;
       in_word[path]  = '0;
       in_desc[path]  = '0;
+      in_id[path]    = 0;
     end
     foreach (entry[path, ctx]) begin
       entry[path][ctx] = '0;
@@ -500,35 +542,120 @@ module tb_tx_path;
     end
   end
 
-  // With +TX_RESET the transmit clock domain is reset now and then, which takes the MAC's
-  // crossings down under a copy that still owes its report and cuts a frame on the wire.
-  // Every other reset comes within a few transmit cycles of the start of a copy that owes
-  // its report, so that the crossing sometimes goes down in the cycle of the report.
+  // With +TX_RESET the transmit clock domain is reset now and then, for 1 to 20 edges,
+  // which takes the MAC's crossings down under a copy that still owes its report and cuts
+  // a frame on the wire. Every other reset comes within a few transmit cycles of the start
+  // of a copy that owes its report, so that the crossing sometimes goes down in the cycle
+  // of the report. The others take four moments in turn:
+  //   - at random
+  //   - just after the MAC takes the first word of a copy
+  //   - as a long copy that the edit stage rewrites enters the path, so that its words
+  //     are still in the edit stage when the crossing is back
+  //   - shortly before the reader stand-in gives the first word of a copy, so that the
+  //     flush makes it empty and it reaches the MAC about when the crossing is back
+  // The last three hold the reset for exactly one edge or two, in turn.
   int tx_resets = 0;
+  int reset_edges = 0;  // length of the last reset
+  int first_word_resets[3];  // by length
+  int path_resets[3];
+  int dequeue_resets[3];
 
   initial begin
     wait (active[RING]);
     if (tx_reset) begin
-      automatic bit aimed = 1'b0;
-      forever begin
-        aimed = !aimed;
-        repeat ($urandom_range(1000, 10000) * (mii ? 10 : 1)) @(posedge clk);
-        if (aimed) begin
-          do @(posedge tx_en); while (!report_owed[RING]);
-          repeat ($urandom_range(0, 3)) @(posedge tx_clk);
-        end
-        @(posedge tx_clk);
+      for (int turn = 0;; turn++) begin
+        automatic int edges = $urandom_range(1, 20);
+        automatic int short_edges = (turn / 8) % 2 + 1;
+        repeat ($urandom_range(500, 5000) * (mii ? 10 : 1)) @(posedge clk);
+        case ((turn % 2) ? 0 : (turn / 2) % 4 + 1)
+          0: begin
+            do @(posedge tx_en); while (!report_owed[RING]);
+            repeat ($urandom_range(0, 3)) @(posedge tx_clk);
+            @(posedge tx_clk);
+          end
+          2: begin
+            do @(posedge clk); while (!(mac_valid[RING] && mac_ready[RING] && mac_word[RING].sof));
+            edges = short_edges;
+            first_word_resets[edges]++;
+          end
+          3: begin
+            do @(posedge clk);
+            while (!(in_valid[RING] && in_ready[RING] && in_word[RING].sof
+                     && in_desc[RING].len >= 128 && in_desc[RING].edit.tag_op != TAG_KEEP));
+            edges = short_edges;
+            path_resets[edges]++;
+          end
+          4: begin
+            automatic int lead = 9 + 3 * short_edges + $urandom_range(0, 7);
+            do @(ring_dequeued); while (ring_first_word_at - cycle < lead);
+            while (cycle < ring_first_word_at - lead) @(posedge clk);
+            edges = short_edges;
+            dequeue_resets[edges]++;
+          end
+          default: @(posedge tx_clk);
+        endcase
         tx_rst_n <= 1'b0;
         tx_resets++;
-        // Two edges at least, because the crossings' assertions lose their disable when
-        // the reset is released at the first edge that samples it.
-        repeat ($urandom_range(2, 20)) @(posedge tx_clk);
+        reset_edges = edges;
+        repeat (edges) @(posedge tx_clk);
         tx_rst_n <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) tready <= $urandom_range(0, 3) != 0;
+
+  // ---------------------------------------------------------------------------
+  // FRAME COUNTS
+  // ---------------------------------------------------------------------------
+  // Every ring copy given to the path counts once, in TX_FRAMES or TX_TAIL_DROP, and one
+  // whose first word the MAC takes in a flush never leaves.
+  bit ring_flushed[int];
+  int ring_taken = 0;  // first words the MAC took
+  int flush_taken = 0;
+  int flush_taken_up = 0;  // with the crossing up again
+  int emptied_taken_up = 0;
+  int frame_count = 0;
+  int tail_drop_count = 0;
+  int bad_count = 0;
+  int wire_whole = 0;  // frames on the wire not cut by a reset
+  int wire_reset_cut = 0;
+  int wire_er = 0;  // frames on the wire with tx_er
+  int busy_returns[3];  // crossing up with a copy in the edit stage, by reset length
+  bit count_ahead = 1'b0;
+  bit ring_active_last = 1'b0;
+
+  function automatic void take_ring_copy(int id);
+    ring_taken++;
+    if (ring_flush) begin
+      ring_flushed[id] = 1'b1;
+      flush_taken++;
+      if (active[RING]) flush_taken_up++;
+    end
+    if (ring_emptied.exists(id) && active[RING]) begin
+      emptied_taken_up++;
+      if (open[RING]) begin
+        fail($sformatf("ring frame %0d: first word emptied by the flush taken by the open MAC", id));
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      frame_count     += ring_frame;
+      tail_drop_count += ring_tail_drop;
+      bad_count       += ring_bad;
+      if (!count_ahead && frame_count + tail_drop_count > ring_taken) begin
+        count_ahead = 1'b1;
+        fail($sformatf("ring: %0d copies counted, only %0d first words taken",
+                       frame_count + tail_drop_count, ring_taken));
+      end
+      if (active[RING] && !ring_active_last && reset_edges <= 2 && g_path[RING].busy) begin
+        busy_returns[reset_edges]++;
+      end
+      ring_active_last = active[RING];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // CHECKERS
@@ -625,6 +752,11 @@ module tb_tx_path;
 
   // Frames are named by the id in their SA, so frames the MAC dropped are skipped.
   function automatic frame_c match(int path, int id);
+    int waiting[$] = sent[path].find_first_index(x) with (x.id == id);
+    if (waiting.size() == 0) begin
+      fail($sformatf("path %0d: frame %0d was never sent", path, id));
+      return null;
+    end
     while (sent[path].size() > 0 && sent[path][0].id != id) begin
       frame_c gone = sent[path].pop_front();
       if (path == LINK) fail($sformatf("interlink frame %0d missing", gone.id));
@@ -649,13 +781,17 @@ module tb_tx_path;
       return;
     end
     id = int'(get_be(got, 8, 4));
+    if (path == RING && ring_flushed.exists(id)) begin
+      fail($sformatf("ring frame %0d: on the wire, its first word taken in a flush", id));
+    end
     frame = match(path, id);
     if (frame == null) return;
-    // A copy cut in its preamble has its report but never shows on the wire.
+    // A copy cut in its preamble has its report but never shows on the wire. Reports are
+    // matched by frame, because a long flush drops enough copies for a context to return.
     while (reports[path].size() > 0 && frame.desc.ctx_valid) begin
       int found[$];
       rep = reports[path].pop_front();
-      if (rep.ctx == frame.desc.ctx) begin
+      if (report_ids[path].pop_front() == frame.id) begin
         have_report = 1'b1;
         break;
       end
@@ -747,6 +883,9 @@ module tb_tx_path;
       // a transmit reset ends the frame at once, without tx_er
       ring_reset_in_frame = tx_reset_taken;
       last_output_cycle = cycle;
+      if (ring_reset_in_frame) wire_reset_cut++;
+      else wire_whole++;
+      if (ring_er_seen) wire_er++;
       if (ring_sfd_seen && ring_bytes.size() >= 4) begin
         automatic byte unsigned payload[$] = ring_bytes[0:ring_bytes.size()-5];
         automatic logic [31:0]  fcs = get_be(ring_bytes, ring_bytes.size() - 4, 4);
@@ -854,9 +993,11 @@ module tb_tx_path;
     if (owing[path].size() == 0) begin
       fail($sformatf("path %0d: %s on entry %0d with no context copy owing one", path, what,
                      entry));
+      if (!lost) report_ids[path].push_back(-1);
       return;
     end
     copy = owing[path].pop_front();
+    if (!lost) report_ids[path].push_back(copy.id);
     if (entry != copy.ctx) begin
       fail($sformatf("path %0d frame %0d: %s on entry %0d, want %0d", path, copy.id, what, entry,
                      copy.ctx));
@@ -913,13 +1054,14 @@ module tb_tx_path;
           end else begin
             automatic copy_t copy = in_path[path].pop_front();
             copy.closed = !open[path];
+            if (path == RING) take_ring_copy(copy.id);
             if (copy.has_ctx) owing[path].push_back(copy);
           end
         end
 
         // path input
         if (in_valid[path] && in_ready[path] && in_word[path].sof) begin
-          in_path[path].push_back('{id: copies_in[path], has_ctx: in_desc[path].ctx_valid,
+          in_path[path].push_back('{id: in_id[path], has_ctx: in_desc[path].ctx_valid,
                                     ctx: in_desc[path].ctx, closed: 1'b0, skipped: 1'b0,
                                     unheld: 1'b0});
           copies_in[path]++;
@@ -1010,6 +1152,43 @@ module tb_tx_path;
     end
     if (tx_reset && (lost_closed[RING] == 0 || lost_inactive[RING] == 0)) begin
       fail("a lost copy case of the transmit reset was never reached");
+    end
+
+    // frame counts
+    $display("ring: %0d copies given, %0d counted sent, %0d tail drops, %0d bad", copies_in[RING],
+             frame_count, tail_drop_count, bad_count);
+    $display("ring: %0d first words taken in a flush, %0d of them with the crossing up",
+             flush_taken, flush_taken_up);
+    $display("ring: %0d copies ended by the flush, %0d at their first word, %0d of these taken with the crossing up, %0d dropped at the dequeue",
+             flush_ends, ring_emptied.num(), emptied_taken_up, dequeue_drops);
+    if (frame_count + tail_drop_count != copies_in[RING]) begin
+      fail($sformatf("ring: %0d copies given, %0d counted", copies_in[RING],
+                     frame_count + tail_drop_count));
+    end
+    if (tail_drop_count < flush_taken) fail("ring: a copy taken in a flush counts sent");
+    if (frame_count < wire_whole) begin
+      fail($sformatf("ring: %0d frames on the wire, %0d counted sent", wire_whole, frame_count));
+    end
+    if (bad_count < wire_er || bad_count > wire_er + wire_reset_cut) begin
+      fail($sformatf("ring: %0d bad counted, %0d frames on the wire with tx_er, %0d cut by a reset",
+                     bad_count, wire_er, wire_reset_cut));
+    end
+    if (tx_reset) begin
+      $display("ring: resets of one and two edges after a first word %0d %0d, at a long copy %0d %0d, before a first word %0d %0d",
+               first_word_resets[1], first_word_resets[2], path_resets[1], path_resets[2],
+               dequeue_resets[1], dequeue_resets[2]);
+      $display("ring: crossing up with a copy in the edit stage after one edge %0d, after two %0d",
+               busy_returns[1], busy_returns[2]);
+    end
+    // At 100 Mb/s a reset of one edge keeps the crossing down for about 47 cycles, longer
+    // than the path takes to drain, so these cases are reached at 1 Gb/s only.
+    if (tx_reset && !mii) begin
+      if (first_word_resets[1] == 0 || first_word_resets[2] == 0 || path_resets[1] == 0
+          || path_resets[2] == 0 || dequeue_resets[1] == 0 || dequeue_resets[2] == 0
+          || busy_returns[1] == 0 || busy_returns[2] == 0) begin
+        fail("a short transmit reset case was never reached");
+      end
+      if (flush_taken_up == 0 || emptied_taken_up == 0) fail("a flush case was never reached");
     end
 
     foreach (wait_ready[path]) begin
