@@ -100,6 +100,7 @@ package tb_tests_pkg;
   `include "test_held_refused_sync.svh"
   `include "test_held_tx_reset_sync.svh"
   `include "test_held_link_drop_sync.svh"
+  `include "test_tx_reset_short_burst.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -522,6 +523,10 @@ package tb_tests_pkg;
       end
       "held_link_drop_sync": begin
         test_held_link_drop_sync test = new();
+        return test;
+      end
+      "tx_reset_short_burst": begin
+        test_tx_reset_short_burst test = new();
         return test;
       end
       default: return null;
