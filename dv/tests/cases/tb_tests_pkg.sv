@@ -101,6 +101,7 @@ package tb_tests_pkg;
   `include "test_held_tx_reset_sync.svh"
   `include "test_held_link_drop_sync.svh"
   `include "test_tx_reset_one_edge.svh"
+  `include "test_tx_reset_short_burst.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -527,6 +528,10 @@ package tb_tests_pkg;
       end
       "tx_reset_one_edge": begin
         test_tx_reset_one_edge test = new();
+        return test;
+      end
+      "tx_reset_short_burst": begin
+        test_tx_reset_short_burst test = new();
         return test;
       end
       default: return null;
