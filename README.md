@@ -330,22 +330,22 @@ reason. None of them makes `make test` fail.
   port may already hold `PTP_CTX_COPIES` such copies. The residence runs
   send event messages far faster than the PTP share is sized for, so some of
   their copies are refused there and fewer messages are checked.
-- A transmit reset of A or B that lasts one or two transmit clock edges
-  can let a copy escape that the buffer reader had already taken. The
-  flush lasts only while the core side of the crossing is inactive (10 to
-  14 core cycles after such a reset), and a copy taken just before the
-  reset can reach the MAC after it is open again. It then leaves as a
-  frame of zeros with its HSR tag and an inverted FCS, and counts TX_FRAMES
-  and TX_BAD instead of TX_TAIL_DROP. A probe of port A at 1 Gb/s hit this
-  in 6 of 327 reset points with one edge and 1 of 328 with two, and in none
-  of 81 each with three and six edges. No test in the test list drives a
-  reset that short.
-- With a transmit reset of a single edge, `a_src_up_holds` and
-  `a_dst_up_holds` of the crossings and `a_bad_closes_frame` of the GMII
-  sender fire in the simulator, because the reset is released at the edge
-  that samples it and their `disable iff` then no longer covers the check.
-  The crossings themselves go through their reset handshake correctly.
-  `tx_path_tx_reset` therefore holds its resets for 2 to 20 edges.
+- With a reset of one edge that the testbench releases at the very edge
+  that samples it, assertions that look across an edge in the core units
+  fire falsely, because `disable iff` no longer covers the next edge. A
+  scratch run with a one-edge core reset fired `a_out_stable` of the edit
+  stage, `a_valid_held` of the patch stage and `a_skid_held` of the MAC.
+  Those of the crossings and of the GMII sender start only with the reset
+  seen high. The node testbench releases its resets 100 ps after the edge,
+  so its one-edge transmit resets (`tx_reset_one_edge`) do not meet this.
+- A cut-through copy whose last word has left the transmit path when a
+  transmit reset cuts it in the transmit FIFO or on the wire counts
+  TX_TAIL_DROP, but its end report to the forwarding engine is good, so its
+  forwarded bit stays set and a later copy of the same key to that port is
+  discarded. A scratch simulation of the transmit path and MAC showed
+  this. The window is the time from that word to the last FCS byte, about
+  0.5 us at 1 Gb/s and 55 us at 10 Mb/s, and `cut_tx_reset` resets only
+  earlier in the frame. No test in the test list reaches it.
 - An own Sync copy that the MAC starts and then ends bad, because the port
   is disabled in its preamble or in mid-frame or a flush cuts it, still
   gives its egress report, so a two-step port then gets a Follow_Up for a
