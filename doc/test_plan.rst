@@ -1364,8 +1364,14 @@ path drains now and then and a copy meets an entry that is not ready.
      - the enable dropped for the one core cycle in which the MAC takes a
        word in mid-frame, at 1 Gb/s and on MII
    * - ``tx_path_tx_reset``
-     - the transmit clock domain reset now and then, so that the MAC's
-       crossings go down under copies that still owe their report
+     - the transmit clock domain reset for 1 to 20 edges now and then, so
+       that the MAC's crossings go down under copies that still owe their
+       report, and resets of one or two edges aimed just after the MAC takes
+       a first word, while the edit stage still holds a long copy, and just
+       before a first word reaches the MAC. The driver ends the copy it is
+       giving in a flush with an empty bad last word, as the buffer reader
+       does. Every copy must count once in TX_FRAMES or TX_TAIL_DROP, and no
+       copy that the MAC takes in a flush may reach the wire
    * - ``tx_path_mii_disable``
      - MII, two-step, with the enable toggled and also dropped for one core
        cycle at random times, mostly while the patch holds a word back
@@ -1662,6 +1668,28 @@ Node
        600 to 1,480 bytes from A to the idle B, and released 700 to 1,250 ns
        after each SFD. Each copy must leave B store-and-forward as the model
        predicts, with no TX_TAIL_DROP
+   * - ``tx_reset_one_edge``
+     - tb_node
+     - a transmit reset of A of exactly one edge swept from 95 to 130 core
+       cycles after the SFD of a frame from B to the idle A, in steps of one
+       cycle, and at four points with the copy on A's wire, for 60, 156 and
+       300 bytes and one drawn length, with A's transmit clock 100 ppm fast
+       so that the edges meet every phase. A must send the whole copy, a
+       copy cut by the reset on the wire, or nothing, with TX_FRAMES or
+       TX_TAIL_DROP counting it once and TX_BAD unchanged, and C gets the
+       copy the model predicts. At least one copy must be dropped 109 to 122
+       cycles after the SFD, where the buffer reader has just taken it, and
+       at least one must be cut on the wire
+   * - ``tx_reset_short_burst``
+     - tb_node
+     - 60 bursts of 60 to 300-byte broadcast frames from B at line rate and
+       from C, and transmit resets of A of one or two edges 37 to 80 core
+       cycles after most frame ends on A, with some resets of up to 40
+       edges at random times. Every whole frame on A must be a predicted
+       copy with a good FCS, TX_FRAMES and TX_TAIL_DROP of A must add up to
+       its copies, TX_BAD must stay 0, and B and C must deliver every frame
+       once. Short resets must drop queued copies and cut frames in their
+       preamble at least once each
    * - ``ingress_ts_1000``, ``ingress_ts_100``, ``ingress_ts_10``
      - tb_node
      - mean, spread and range of the ``m_tuser`` ingress time error per
