@@ -183,10 +183,14 @@ Transmit reset of port A or B (``i_x_tx_rst_n``)
   The frame on the wire is cut and ``o_x_tx_en`` stays low until the
   crossing is active again. The port flushes from the cycle in which its
   crossing goes inactive until the crossing is active again and neither
-  its buffer reader nor its transmit path holds a copy. Meanwhile the core
-  drops every copy queued for that port, counting each in that port's
-  TX_TAIL_DROP. A copy that was in transmission counts TX_TAIL_DROP too,
-  not TX_FRAMES, and if it was cut-through it clears its forwarded bit.
+  its buffer reader nor its transmit path holds a copy. Meanwhile the
+  egress queue drops each copy it takes, one per read slot, the MAC drops
+  every word that reaches it, and each copy dropped counts in that port's
+  TX_TAIL_DROP. Copies still queued when the flush ends are sent. The
+  flush lasts at most 512 core cycles after the crossing is active again
+  (one maximum frame through the transmit path). A copy that was in
+  transmission counts TX_TAIL_DROP too, not TX_FRAMES, and if it was
+  cut-through it clears its forwarded bit.
   This includes a copy whose words were still in the transmit FIFO or in
   the transmit path, and one that the buffer reader had taken just before
   the reset. A copy that the flush drops never leaves the port, also after
