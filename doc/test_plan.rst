@@ -993,7 +993,7 @@ about two rows to every RTL file that had none (M55 to M104), 27 files in
 all. A row whose test is a listed known issue is planted but not run, and it
 is reported as pending until the test passes.
 
-The last run of every row was ``make mutants`` on commit 8467dd4 of this
+The last run of every row was ``make mutants`` on commit 737f303 of this
 release. It gave the tally below. The rows counted equivalent were not
 proved again in that run (see `Release runs`_).
 
@@ -1153,8 +1153,10 @@ was not run.
      - see `Mutants`_
    * - ``make synth``
      - the whole node at the slow corner, 384 MHz
-     - met on commit 8467dd4, worst +70.3 ps on ``core_clk`` in the slew
-       window of receive parser B (394,143 cells, 116,092 um2)
+     - met on commit c38ed08, worst +0.2 ps on ``core_clk`` from the
+       interlink egress queue's output FIFO through the interlink transmit
+       path into the transparent clock's sample stage (393,271 cells,
+       115,999 um2)
    * - ``make pnr``
      - the whole node laid out from one config and the node's SDC, checked
        at both corners, at the GMII transmit pins and for the shift of the
@@ -1181,9 +1183,11 @@ was not run.
      - every equivalence proof of the mutant table from scratch in its own
        build folder
      - not run in full on this release's RTL. Of the proofs whose file
-       this release changed, M73 (27 s) and M56 (69 s) passed again on
-       commit 8467dd4 with ``make equiv EQUIV_MUTANTS=...``. M17 had not
-       finished after 75 minutes there, and M22 was not run. M22 passes on
+       this release changed, M73 (27 s) passed again on commit 8467dd4, and
+       M56 and M65 on commit c38ed08, with ``make equiv
+       EQUIV_MUTANTS=...``. M17 had not finished after 75 minutes on
+       8467dd4, before the flush hold changed its file, and M22 was not
+       run. M22 passes on
        commit 659f0d3 and failed on the previous release's RTL in 21 of
        381 partitions, which the README lists
    * - ``make model``

@@ -112,7 +112,7 @@ make regress
 `make ci` runs the lint and the synthesis lint, and then, in one parallel
 make with the longest runs first, the tests named in `dv/tests/ci.list`, every
 formal task and the mutant rows whose RTL file changed since the last full
-mutant run. The last full mutant run was on commit 8467dd4. `dv/mutants/pick.py`
+mutant run. The last full mutant run was on commit 737f303. `dv/mutants/pick.py`
 reads that sentence, and picks every row when the sentence or its commit is
 missing or when the mutant table changed since that commit. The CI tests are
 every unit testbench line, short runs of the ring, QuadBox and LAN tops, one
@@ -155,7 +155,7 @@ a machine shared with other jobs.
 When the mutant table changes, CI runs every row, and that case was not
 timed on 2 cores. The run on 1fc0929 took more than the 30 minutes that CI
 may take on 8 cores, on a machine that also ran the full test list. The last
-full mutant run is `make mutants` on 8467dd4: 84 killed, 18 counted
+full mutant run is `make mutants` on 737f303: 84 killed, 18 counted
 equivalent and 2 waived. A landing that changes no RTL file and not the
 mutant table runs no mutant row. `make regress` has not yet run
 in one call, and the last runs of its parts are given in the test plan
@@ -179,12 +179,12 @@ The commands of the simulator and the synthesis and layout tools are in
 | Slave time error against the grandmaster model after lock, six nodes of the ring top, grandmasters behind two interlinks, peer delay on | within 30 ns (specification, Targets) plus 2 ns of uncorrected path error | max 2.98 ns time of day, 4.84 ns 1PPS and sampling pulse | `make test` (ring_clock_lock) |
 | One grandmaster per LAN in the PRP pair, the better one stopped | failover within the Announce receipt timeout (7.81 ms), within the bound while locked | LAN B's grandmaster followed 7.60 ms after the stop and locked at 7.64 ms, max 2.41 ns on LAN B's grandmaster | `make test` (lan_clock_failover) |
 | Time error with both paths against one path, same seeded error of plus or minus 20 ns per path | both paths smaller | standard deviation 6.140 ns with both paths, 10.811 ns with one (ratio 0.568, pooled over two nodes) | `make test` (lan_clock_jitter) |
-| Core clock at the slow corner, before layout | 384 MHz, no negative slack | met, worst +70.3 ps on `core_clk` (receive parser B's slew window), +2,403 ps receive and +5,327 ps transmit clocks, on commit 8467dd4 | `make synth` |
+| Core clock at the slow corner, before layout | 384 MHz, no negative slack | met, worst +0.2 ps on `core_clk` (the interlink egress queue's output FIFO through the interlink transmit path into the transparent clock's sample stage), +2,403 ps receive and +5,327 ps transmit clocks, on commit c38ed08 | `make synth` |
 | Whole node after layout, both corners | every net routed, no router DRC, no negative setup or hold slack, the shift of each SFD and transmit start crossing within plus or minus 150 ps (specification, Ingress timestamp error) | 0 DRC, 0 unrouted nets, worst setup +3.0 ps (WC) and +120.3 ps (BC), worst hold +96.8 ps (WC) and +37.3 ps (BC), GMII transmit hold window met by +910.5 / +201.3 ps at WC / BC, crossing shifts from -28.2 ps (BC) to +149.3 ps (WC), 699,995 cells on 141,612 um2, on `ee8b71f`, 12 minutes of synthesis and 29 of layout on a machine shared with other jobs; the routed netlist was not proved equal to its RTL (Known issues) | `make pnr` |
-| Full node | | 394,143 cells, 97,771 registers, 116 RAM and register file macros, 116,092 um2, on commit 8467dd4 | `make synth` |
+| Full node | | 393,271 cells, 97,754 registers, 116 RAM and register file macros, 115,999 um2, on commit c38ed08 | `make synth` |
 | Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | lines 99.1 % (3,334 of 3,365) and branches 97.2 % (1,952 of 2,008) in total over 86 runs on commit 5a67607; 5 file figures under 90 %; of 595 cover points 547 hit, 40 excluded with reasons and 8 open, each gap listed with its reason (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; all 14 tasks passed, 329 s on 8 cores shared with other runs | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); this release changed the files of M17, M22, M56 and M73: the proofs of M56 and M73 passed again on this RTL, that of M17 did not finish and that of M22 was not rerun (Known issues) | `make mutants` on 8467dd4, `make equiv` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); this release changed the files of M17, M22, M56, M65 and M73: the proofs of M56, M65 and M73 passed again on this RTL, those of M17 and M22 were not rerun on it (Known issues) | `make mutants` on 737f303, `make equiv` |
 
 ## Known issues
 
@@ -251,12 +251,13 @@ reason. None of them makes `make test` fail.
   first clock edge. It is fixed, and the 12 seeds have lines of their own
   in the test list. CI and
   `make mutants` count the rows proved equivalent as equivalent without
-  proving them again. This release changed the files of M17, M22, M56 and
-  M73. The proofs of M56 and M73 passed again on this RTL (`make equiv
-  EQUIV_MUTANTS=...`). The proof of M17 had not finished after 75 minutes
-  on this RTL, held in one partition (`app_valid.0`), with two jobs on a
-  machine shared with other runs. It passed in 16 minutes on the previous
-  release's RTL. The proof of M22 was not run on this RTL. It passes on
+  proving them again. This release changed the files of M17, M22, M56, M65
+  and M73. The proofs of M56, M65 and M73 passed again on this RTL (`make
+  equiv EQUIV_MUTANTS=...`). The proof of M17 was last tried before the
+  flush hold changed `bnt_bqm`, and had not finished after 75 minutes, held
+  in one partition (`app_valid.0`), with two jobs on a machine shared with
+  other runs. It passed in 16 minutes on the previous release's RTL. The
+  proof of M22 was not run on this RTL. It passes on
   commit 659f0d3 but failed on the previous release's RTL in 21 of 381
   partitions (`o_rd_desc`, `o_info_addr`, `o_ref_dec_handle`), each with a
   counterexample in the first frame of a combinational partition. That
