@@ -1161,12 +1161,14 @@ was not run.
      - the whole node laid out from one config and the node's SDC, checked
        at both corners, at the GMII transmit pins and for the shift of the
        timestamp crossings, and the routed netlist proved equal to its RTL
-     - failed on commit ee8b71f: the layout met every check at both
-       corners (worst setup +3.0 ps at WC, worst hold +37.3 ps at BC,
-       crossing shifts -28.2 to +149.3 ps, 0 router DRC), but the
-       equivalence check gave no answer within its 1,800 s budget, and a
-       rerun with 7,200 s ended after 4,188 s with no proof and no
-       difference (README, Known issues). ``make pnr-units`` was not run on this RTL
+     - passed on commit 9c2b116: worst setup +25.0 ps at WC, worst hold
+       +36.6 ps at BC, crossing shifts -55.0 to +112.4 ps, 0 router DRC, and
+       the routed netlist proved equal to its RTL in 146 s. The run before
+       it, on commit f73bf2f with the same RTL, failed on the SFD toggle of
+       A (shift 205 ps at WC, setup -67.3 ps on that path), which the
+       repeated hold repair had padded twice. Its routed netlist was proved
+       equal by hand with the same job in 255 s. ``make pnr-units`` was not
+       run on this RTL
    * - ``make gate`` run ``danh_x``
      - the synthesized netlist from unknown registers through
        ``basic_danh`` with 2 random frames, every control output known in

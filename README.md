@@ -180,7 +180,7 @@ The commands of the simulator and the synthesis and layout tools are in
 | One grandmaster per LAN in the PRP pair, the better one stopped | failover within the Announce receipt timeout (7.81 ms), within the bound while locked | LAN B's grandmaster followed 7.60 ms after the stop and locked at 7.64 ms, max 2.41 ns on LAN B's grandmaster | `make test` (lan_clock_failover) |
 | Time error with both paths against one path, same seeded error of plus or minus 20 ns per path | both paths smaller | standard deviation 6.140 ns with both paths, 10.811 ns with one (ratio 0.568, pooled over two nodes) | `make test` (lan_clock_jitter) |
 | Core clock at the slow corner, before layout | 384 MHz, no negative slack | met, worst +0.2 ps on `core_clk` (the interlink egress queue's output FIFO through the interlink transmit path into the transparent clock's sample stage), +2,403 ps receive and +5,327 ps transmit clocks, on commit c38ed08 | `make synth` |
-| Whole node after layout, both corners | every net routed, no router DRC, no negative setup or hold slack, the shift of each SFD and transmit start crossing within plus or minus 150 ps (specification, Ingress timestamp error) | 0 DRC, 0 unrouted nets, worst setup +3.0 ps (WC) and +120.3 ps (BC), worst hold +96.8 ps (WC) and +37.3 ps (BC), GMII transmit hold window met by +910.5 / +201.3 ps at WC / BC, crossing shifts from -28.2 ps (BC) to +149.3 ps (WC), 699,995 cells on 141,612 um2, on `ee8b71f`, 12 minutes of synthesis and 29 of layout on a machine shared with other jobs; the routed netlist was not proved equal to its RTL (Known issues) | `make pnr` |
+| Whole node after layout, both corners | every net routed, no router DRC, no negative setup or hold slack, the shift of each SFD and transmit start crossing within plus or minus 150 ps (specification, Ingress timestamp error) | 0 DRC, 0 unrouted nets, worst setup +25.0 ps (WC) and +150.4 ps (BC), worst hold +74.2 ps (WC) and +36.6 ps (BC), GMII transmit hold window met by +1,080.2 / +270.7 ps at WC / BC, crossing shifts from -55.0 ps (BC) to +112.4 ps (WC), 697,694 cells on 141,599 um2, routed netlist proved equal to its RTL, on `9c2b116`, 195 s of synthesis, 712 s of layout and 146 s of proof | `make pnr` |
 | Full node | | 393,271 cells, 97,754 registers, 116 RAM and register file macros, 115,999 um2, on commit c38ed08 | `make synth` |
 | Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | lines 99.1 % (3,334 of 3,365) and branches 97.2 % (1,952 of 2,008) in total over 86 runs on commit 5a67607; 5 file figures under 90 %; of 595 cover points 547 hit, 40 excluded with reasons and 8 open, each gap listed with its reason (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; all 14 tasks passed, 329 s on 8 cores shared with other runs | `make formal` |
@@ -265,18 +265,6 @@ reason. None of them makes `make test` fail.
   `o_cells_ret_ctx` output rather than to a difference in behaviour, but it
   was not traced. M17 and M22 stand as equivalent only by the arguments in
   `dv/mutants/exempt.tsv`.
-- The routed netlist of this release's layout (`make pnr` on ee8b71f) is
-  not proved equal to its RTL. The check of `make pnr` gave no answer within
-  its budget of 1,800 s, with none of its compare points decided. A second
-  run of the same job with a budget of 7,200 s ended after 4,188 s with no
-  proof and no difference, because it found no relation between the
-  registers of the two netlists, and the checker suggested naming the
-  resets in the job. The same check proved the previous release's layout
-  in 142 s. The cause was not found, and a run with the resets named was
-  not tried. The layout met every
-  other sign-off check at both corners, with the worst setup slack at WC
-  only +3.0 ps and the largest crossing shift +149.3 ps against the limit
-  of 150 ps.
 - The servo drops a Sync sample whose combination window closes while the
   loop is still busy with the previous one, and a Sync that was not admitted
   gives no sample.
@@ -366,8 +354,9 @@ reason. None of them makes `make test` fail.
 - At 10 Mb/s from ring port to ring port, the residence mean budget leaves
   0.02 ns when both crossing shifts sit at their limits of plus or minus
   0.15 ns and the port clocks are 100 ppm off (specification, Ingress
-  timestamp error). In the layout of `make pnr` the egress start shift less
-  the ingress SFD shift is at most 0.101 ns, which leaves about 0.2 ns. The
+  timestamp error). In the layout of `make pnr` the egress start shift and
+  the ingress SFD shift of a ring-to-ring pair differ by at most 0.161 ns
+  (A to B at WC, earliest against latest), which leaves about 0.16 ns. The
   residence runs simulate the RTL, whose clocks have no trees, so no run
   measures the shifts.
 - The units of `bnt_node` laid out alone (`make pnr-units`) were last run
