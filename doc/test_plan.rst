@@ -1130,7 +1130,14 @@ was not run.
        ``quad_backpressure``, ``quad_reset_mid_frame`` and ``quad_skew``.
        The three 1,000-frame ingress timestamp runs, the other ring lines,
        ``reset_cover``, ``time_reaim``, ``sup_send_prp``,
-       ``servo_model_short`` and the random-start seed lines were not run
+       ``servo_model_short`` and the random-start seed lines were not run.
+       These 31 lines ran before the flush hold. On its RTL (commit e5fb799
+       and later) ``cut_tx_reset``, ``reset_cover``, ``cut_underrun``,
+       ``reset_ptp_busy`` and ``cut_b_busy`` passed besides the CI list. On commit e7cf3d5, whose flush still
+       lasted until the whole queue was dropped, 59 lines of the transmit
+       reset, cut-through, held egress, supervision, interrupt and unit
+       groups passed. Of those outside the CI list, ``quad_reset_mid_frame``
+       was not run again on the final RTL
    * - ``make seeds``
      - seeds 1001 to 1020 of the eight transmit path lines, ``tc_unit``,
        ``tc_unit_rand``, and the node tests ``basic_danh_rand``,
