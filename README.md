@@ -151,10 +151,13 @@ a machine shared with other jobs.
 | c646708 | 8 | 110 tests, 14 formal tasks, all 104 mutant rows, because the mutant table had changed | 927 s |
 | 08cb0df | 8 | 134 tests, 14 formal tasks, all 104 mutant rows, because the mutant table had changed | 1,487 s |
 | 1fc0929 | 8 | 143 tests, 14 formal tasks, all 104 mutant rows, because the mutant table had changed, beside a full `make test` and two equivalence proofs | 1,849 s |
+| 69dede4 | 8 | 146 tests, 14 formal tasks, no mutant row, beside two other node tests | 2,346 s |
 
 When the mutant table changes, CI runs every row, and that case was not
-timed on 2 cores. The run on 1fc0929 took more than the 30 minutes that CI
-may take on 8 cores, on a machine that also ran the full test list. The last
+timed on 2 cores. The runs on 1fc0929 and 69dede4 took more than the 30
+minutes that CI may take on 8 cores, on machines shared with other runs. On
+69dede4 the tests alone add up to 16,335 s, so even an idle 8-core machine
+would need about 34 minutes for them. The last
 full mutant run is `make mutants` on 737f303: 84 killed, 18 counted
 equivalent and 2 waived. A landing that changes no RTL file and not the
 mutant table runs no mutant row. `make regress` has not yet run
