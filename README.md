@@ -156,8 +156,8 @@ a machine shared with other jobs.
 When the mutant table changes, CI runs every row, and that case was not
 timed on 2 cores. The runs on 1fc0929 and 69dede4 took more than the 30
 minutes that CI may take on 8 cores, on machines shared with other runs. On
-69dede4 the tests alone add up to 16,335 s, so even an idle 8-core machine
-would need about 34 minutes for them. The last
+69dede4 the wall times of the tests add up to 16,335 s, about 34 minutes of
+eight jobs, so the CI list is too long for the limit (Known issues). The last
 full mutant run is `make mutants` on 737f303: 84 killed, 18 counted
 equivalent and 2 waived. A landing that changes no RTL file and not the
 mutant table runs no mutant row. `make regress` has not yet run
@@ -268,6 +268,11 @@ reason. None of them makes `make test` fail.
   `o_cells_ret_ctx` output rather than to a difference in behaviour, but it
   was not traced. M17 and M22 stand as equivalent only by the arguments in
   `dv/mutants/exempt.tsv`.
+- `make ci` took 2,346 s on 8 cores in a clean clone on 69dede4, more than
+  the 30 minutes that CI may take there. The machine ran two other node
+  tests beside it, but the CI tests' own wall times add up to about 34
+  minutes of eight jobs. The CI list was not cut down, and the run was not
+  repeated on an idle machine or timed on 2 cores.
 - The servo drops a Sync sample whose combination window closes while the
   loop is still busy with the previous one, and a Sync that was not admitted
   gives no sample.
