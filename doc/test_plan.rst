@@ -2473,6 +2473,17 @@ with a line the script cannot parse, fails.
        own dataset, the sourcePortIdentity and logMessageInterval of each,
        STATE_CHANGE counted and then standing still while the states hold,
        and tshark decoding of every message
+   * - ``bmca_domain``
+     - tb_node
+     - no foreign master, B two-step and the Pdelay requester of A on: every
+       own Sync, Follow_Up, Announce and Pdelay_Req on A, B and C carries
+       PTP_CTRL.DOMAIN (0x5A) and the own sourcePortIdentity, and each
+       Follow_Up the domainNumber and logMessageInterval of its Sync.
+       DOMAIN then changes to 0xA7 between the request of a Sync and that
+       of its Follow_Up. The two must carry the same domain, every message
+       from 5 us after the write carries 0xA7, the ports stay MASTER and
+       STATE_CHANGE stands still. Each domain needs at least 12 Syncs and 6
+       Announces per port, 12 Follow_Ups on B and 6 Pdelay_Req on A
    * - ``bmca_redbox``
      - tb_node
      - HSR-SAN, then HSR-PRP, with the grandmaster behind the interlink and

@@ -60,6 +60,7 @@ package tb_tests_pkg;
   `include "test_bmca_topology.svh"
   `include "test_bmca_master.svh"
   `include "test_bmca_change.svh"
+  `include "test_bmca_domain.svh"
   `include "test_servo_gm_interlink.svh"
   `include "test_bmca_redbox.svh"
   `include "test_node_table.svh"
@@ -335,6 +336,10 @@ package tb_tests_pkg;
       end
       "bmca_change": begin
         test_bmca_change test = new();
+        return test;
+      end
+      "bmca_domain": begin
+        test_bmca_domain test = new();
         return test;
       end
       "ptp_gm_interlink": begin

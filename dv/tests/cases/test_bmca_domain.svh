@@ -1,0 +1,266 @@
+// Every own message of a master carries PTP_CTRL.DOMAIN, also across a write of a new domain
+class test_bmca_domain extends tb_test;
+  localparam int SYNC_US = 16;
+  localparam int ANNOUNCE_US = 32;
+  localparam int PDELAY_US = 30;
+  localparam int RUN_US = 320;  // of each domain
+  localparam bit [7:0] FIRST_DOMAIN = 8'h5A;
+  localparam bit [7:0] SECOND_DOMAIN = 8'hA7;
+  localparam bit [31:0] PTP_CTRL_BITS = 32'h0000_0012;  // A_PDELAY_EN, B_TWO_STEP
+  localparam int MIN_SYNCS = 12;
+  localparam int MIN_ANNOUNCES = 6;
+  localparam int MIN_PDELAYS = 6;
+
+  // The last message that can carry the old domain is the Follow_Up of a Sync loaded just before
+  // the write. At 1 Gb/s the Sync waits up to 1.04 us at the generator behind the four other
+  // requesters, and its Follow_Up as long again and then behind an Announce on B, about 3 us in
+  // all with the buffer and MAC.
+  localparam longint SETTLE_PS = 64'd5_000_000;
+
+  longint write_ps = -1;  // PTP_CTRL write issued
+  longint settled_ps;  // end of the settling window
+  bit [7:0] sync_domain[bit [15:0]];  // two-step Syncs on B by sequenceId
+  bit [7:0] sync_interval[bit [15:0]];
+  int syncs[2][3];  // [before the write or after the window][port]
+  int follow_ups[2];
+  int announces[2][3];
+  int pdelays[2];
+  int in_window = 0;
+  int old_in_window = 0;
+
+  // ---------------------------------------------------------------------------
+  // DECODE AND CHECK
+  // ---------------------------------------------------------------------------
+  function int log_interval(int interval_us);
+    return $clog2(interval_us + 1) - 1 - 19;
+  endfunction
+
+  function void check_frame(int port, bytes_t frame, longint at_ps);
+    int at = 12;
+    int msg;
+    int phase;
+    bit [7:0] domain;
+    bit [7:0] interval;
+    bit [15:0] flags;
+    bit [15:0] seq;
+    bit [79:0] source;
+    string where;
+
+    if (get16(frame, at) == 16'h892F) at += 6;
+    if (get16(frame, at) != 16'h88F7) return;
+    at += 2;
+    msg = int'(frame[at][3:0]);
+    domain = frame[at+4];
+    flags = get16(frame, at + 6);
+    for (int i = 0; i < 10; i++) source = {source[71:0], frame[at+20+i]};
+    seq = get16(frame, at + 30);
+    interval = frame[at+33];
+    where = $sformatf("%s: message %0d seq %0d at %0d ns", port_name(port), msg, seq,
+                      at_ps / 1000);
+
+    if (!(msg inside {MSG_SYNC, MSG_FOLLOW_UP, MSG_ANNOUNCE, MSG_PDELAY_REQ})) begin
+      env.scoreboard.error($sformatf("%s, not an own message of this setup", where));
+      return;
+    end
+    if (source != {NODE_ID, 16'h0001})
+      env.scoreboard.error($sformatf("%s with sourcePortIdentity %h", where, source));
+
+    // Domain by the time the message left
+    if (write_ps < 0 || at_ps < write_ps) begin
+      phase = 0;
+      if (domain != FIRST_DOMAIN)
+        env.scoreboard.error($sformatf("%s with domainNumber %h, PTP_CTRL.DOMAIN %h", where,
+                                       domain, FIRST_DOMAIN));
+    end else if (at_ps >= settled_ps) begin
+      phase = 1;
+      if (domain != SECOND_DOMAIN)
+        env.scoreboard.error($sformatf("%s with domainNumber %h, PTP_CTRL.DOMAIN %h", where,
+                                       domain, SECOND_DOMAIN));
+    end else begin
+      phase = -1;
+      in_window++;
+      $display("DOMAIN inside the window: %s, domainNumber %h", where, domain);
+      if (domain == FIRST_DOMAIN) old_in_window++;
+      else if (domain != SECOND_DOMAIN)
+        env.scoreboard.error($sformatf("%s with domainNumber %h inside the settling window",
+                                       where, domain));
+    end
+
+    case (msg)
+      MSG_SYNC: begin
+        if (phase >= 0) syncs[phase][port]++;
+        if (interval != 8'(log_interval(SYNC_US)))
+          env.scoreboard.error($sformatf("%s with logMessageInterval %0d", where,
+                                         $signed(interval)));
+        if (flags[9] != (port == PORT_B))
+          env.scoreboard.error($sformatf("%s with twoStepFlag %0d", where, flags[9]));
+        if (port == PORT_B) begin
+          sync_domain[seq] = domain;
+          sync_interval[seq] = interval;
+        end
+      end
+      MSG_FOLLOW_UP: begin
+        if (phase >= 0) follow_ups[phase]++;
+        if (port != PORT_B || !sync_domain.exists(seq)) begin
+          env.scoreboard.error($sformatf("%s without its two-step Sync", where));
+          return;
+        end
+        if (domain != sync_domain[seq] || interval != sync_interval[seq])
+          env.scoreboard.error($sformatf("%s: domainNumber %h and logMessageInterval %0d, its Sync %h and %0d",
+                                         where, domain, $signed(interval), sync_domain[seq],
+                                         $signed(sync_interval[seq])));
+        sync_domain.delete(seq);
+      end
+      MSG_ANNOUNCE: begin
+        if (phase >= 0) announces[phase][port]++;
+        if (interval != 8'(log_interval(ANNOUNCE_US)))
+          env.scoreboard.error($sformatf("%s with logMessageInterval %0d", where,
+                                         $signed(interval)));
+      end
+      MSG_PDELAY_REQ: begin
+        if (phase >= 0) pdelays[phase]++;
+        if (port != PORT_A)
+          env.scoreboard.error($sformatf("%s, but only A has PDELAY_EN", where));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void check_all();
+    for (int port = PORT_A; port <= PORT_B; port++)
+      foreach (env.phy[port].out_log[i])
+        check_frame(port, env.phy[port].out_log[i], env.phy[port].sfd_out_log[i]);
+    foreach (env.sink.out_log[i]) check_frame(PORT_C, env.sink.out_log[i], env.sink.start_log[i]);
+  endfunction
+
+  function void check_counts(int phase, string what);
+    $display("DOMAIN %s: Syncs A %0d B %0d C %0d, Follow_Ups B %0d, Announces A %0d B %0d C %0d, Pdelay_Req A %0d",
+             what, syncs[phase][PORT_A], syncs[phase][PORT_B], syncs[phase][PORT_C],
+             follow_ups[phase], announces[phase][PORT_A], announces[phase][PORT_B],
+             announces[phase][PORT_C], pdelays[phase]);
+    for (int port = PORT_A; port <= PORT_C; port++) begin
+      if (syncs[phase][port] < MIN_SYNCS)
+        env.scoreboard.error($sformatf("%s: %0d Syncs on %s", what, syncs[phase][port],
+                                       port_name(port)));
+      if (announces[phase][port] < MIN_ANNOUNCES)
+        env.scoreboard.error($sformatf("%s: %0d Announces on %s", what, announces[phase][port],
+                                       port_name(port)));
+    end
+    if (follow_ups[phase] < MIN_SYNCS)
+      env.scoreboard.error($sformatf("%s: %0d Follow_Ups on B", what, follow_ups[phase]));
+    if (pdelays[phase] < MIN_PDELAYS)
+      env.scoreboard.error($sformatf("%s: %0d Pdelay_Req on A", what, pdelays[phase]));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // STATES
+  // ---------------------------------------------------------------------------
+  task wait_masters();
+    bit [31:0] status;
+    longint limit_ps = $time + 4 * longint'(ANNOUNCE_US) * 1_000_000;
+    do begin
+      env.delay_ns(2000);
+      clock_status(env.axil, status);
+    end while (status[10:0] != 11'h222 && $time < limit_ps);
+    $display("DOMAIN states A %s, B %s, C %s", state_name(port_state(status, PORT_A)),
+             state_name(port_state(status, PORT_B)), state_name(port_state(status, PORT_C)));
+    if (status[10:0] != 11'h222)
+      env.scoreboard.error($sformatf("PTP_STATUS %h: A, B and C not all MASTER", status));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RUN
+  // ---------------------------------------------------------------------------
+  task run();
+    bit [31:0] control;
+    bit [31:0] status;
+    bit [31:0] changes;
+    bit [31:0] later_changes;
+    longint phase_ps;
+    longint first_ps = -1;
+    longint offset_ps;
+    longint target_ps;
+    longint lead_ps;
+    longint period_ps = longint'(SYNC_US) * 1_000_000;
+
+    // Setup
+    env.reset_all();
+    env.configure(MODE_DANH);
+    env.wait_reboot();
+    env.reg_write(ADDR_CLOCK_ID_HI, NODE_ID[63:32]);
+    env.reg_write(ADDR_CLOCK_ID_LO, NODE_ID[31:0]);
+    env.reg_write(ADDR_PTP_CTRL, {16'h0, FIRST_DOMAIN, 8'h0} | PTP_CTRL_BITS);
+    env.reg_write(ADDR_PDELAY_INTERVAL, PDELAY_US);
+
+    // Announces half a Sync interval off the Syncs, so that the Syncs on B leave on a steady grid
+    env.reg_write(ADDR_SYNC_INTERVAL, SYNC_US);
+    env.delay_ns(SYNC_US * 500);
+    env.reg_write(ADDR_ANNOUNCE_INTERVAL, ANNOUNCE_US);
+    env.reg_write(ADDR_BMCA_CTRL, 32'h0000_0207);  // A, B, C, ANNOUNCE_TIMEOUT 2
+    wait_masters();
+
+    // First domain
+    env.delay_ns(RUN_US * 1000);
+
+    // Aim the write 100 to 300 ns ahead of the SFD of a Sync on B. A local frame takes at least
+    // 320 ns from its request to its SFD, so the write falls between the request of the Sync and
+    // that of its Follow_Up. The earliest phase of the grid stands for a Sync not delayed at the
+    // generator.
+    foreach (env.phy[PORT_B].out_log[i]) begin
+      bytes_t frame = env.phy[PORT_B].out_log[i];
+      if (get16(frame, 18) != 16'h88F7 || frame[20][3:0] != 4'(MSG_SYNC)) continue;
+      if (first_ps < 0) begin
+        first_ps = env.phy[PORT_B].sfd_out_log[i];
+        phase_ps = 0;
+      end
+      offset_ps = (env.phy[PORT_B].sfd_out_log[i] - first_ps + period_ps / 2) % period_ps
+          - period_ps / 2;
+      if (offset_ps < phase_ps) phase_ps = offset_ps;
+    end
+    if (first_ps < 0) begin
+      env.scoreboard.error("no Sync left B with the first domain");
+      return;
+    end
+    env.reg_read(ADDR_PTP_CTRL, control);
+    env.reg_read(ADDR_PTP_COUNTER + 4 * COUNT_STATE_CHANGE, changes);
+    lead_ps = longint'(tb_rand::range(100, 300)) * 1000;
+    target_ps = first_ps + phase_ps;
+    while (target_ps - lead_ps < $time + 2_000_000) target_ps += period_ps;
+    #(target_ps - lead_ps - $time);
+
+    // Second domain
+    write_ps = $time;
+    env.reg_write(ADDR_PTP_CTRL, {control[31:16], SECOND_DOMAIN, control[7:0]});
+    settled_ps = $time + SETTLE_PS;
+    $display("DOMAIN PTP_CTRL.DOMAIN %h written %0d ns before the expected SFD of a Sync on B",
+             SECOND_DOMAIN, lead_ps / 1000);
+    env.delay_ns(RUN_US * 1000);
+
+    // The tables emptied by the write were empty, and no port starts to take part
+    clock_status(env.axil, status);
+    env.reg_read(ADDR_PTP_COUNTER + 4 * COUNT_STATE_CHANGE, later_changes);
+    $display("DOMAIN after the write: A %s, B %s, C %s, STATE_CHANGE %0d, then %0d",
+             state_name(port_state(status, PORT_A)), state_name(port_state(status, PORT_B)),
+             state_name(port_state(status, PORT_C)), changes, later_changes);
+    if (status[10:0] != 11'h222)
+      env.scoreboard.error($sformatf("PTP_STATUS %h after the domain write", status));
+    if (later_changes != changes)
+      env.scoreboard.error($sformatf("STATE_CHANGE went from %0d to %0d over the domain write",
+                                     changes, later_changes));
+
+    // Stop the messages so that the end of test finds the ports quiet
+    env.reg_write(ADDR_SYNC_INTERVAL, 0);
+    env.reg_write(ADDR_ANNOUNCE_INTERVAL, 0);
+    env.reg_write(ADDR_PTP_CTRL, {control[31:16], SECOND_DOMAIN, control[7:0]} & ~32'h10);
+    env.delay_ns(10_000);
+
+    // Verdict
+    check_all();
+    check_counts(0, "first domain");
+    check_counts(1, "second domain");
+    $display("DOMAIN settling window: %0d messages, %0d with the first domain", in_window,
+             old_in_window);
+    if (sync_domain.size() != 0)
+      env.scoreboard.error($sformatf("%0d Syncs on B without a Follow_Up", sync_domain.size()));
+  endtask
+endclass
