@@ -2475,15 +2475,17 @@ with a line the script cannot parse, fails.
        and tshark decoding of every message
    * - ``bmca_domain``
      - tb_node
-     - no foreign master, B two-step and the Pdelay requester of A on: every
+     - no foreign master, B two-step and both Pdelay requesters on: each
        own Sync, Follow_Up, Announce and Pdelay_Req on A, B and C carries
-       PTP_CTRL.DOMAIN (0x5A) and the own sourcePortIdentity, and each
-       Follow_Up the domainNumber and logMessageInterval of its Sync.
-       DOMAIN then changes to 0xA7 between the request of a Sync and that
-       of its Follow_Up. The two must carry the same domain, every message
-       from 5 us after the write carries 0xA7, the ports stay MASTER and
-       STATE_CHANGE stands still. Each domain needs at least 12 Syncs and 6
-       Announces per port, 12 Follow_Ups on B and 6 Pdelay_Req on A
+       PTP_CTRL.DOMAIN (0x5A) and its sourcePortIdentity, the copies of a
+       Sync carry one domain, and each Follow_Up carries the domainNumber
+       and logMessageInterval of its Sync. DOMAIN then changes to 0xA7,
+       aimed between the request of a Sync on B and that of its Follow_Up,
+       and the test checks that it landed there. Every message other than a
+       Follow_Up carries 0xA7 from 2.5 us after the write response, the
+       ports stay MASTER and STATE_CHANGE stands still. Each domain needs at
+       least 12 Syncs and 6 Announces per port, 12 Follow_Ups on B and 6
+       Pdelay_Req on A and on B
    * - ``bmca_redbox``
      - tb_node
      - HSR-SAN, then HSR-PRP, with the grandmaster behind the interlink and

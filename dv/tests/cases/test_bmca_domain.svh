@@ -1,4 +1,3 @@
-// Every own message of a master carries PTP_CTRL.DOMAIN, also across a write of a new domain
 class test_bmca_domain extends tb_test;
   localparam int SYNC_US = 16;
   localparam int ANNOUNCE_US = 32;
@@ -6,25 +5,25 @@ class test_bmca_domain extends tb_test;
   localparam int RUN_US = 320;  // of each domain
   localparam bit [7:0] FIRST_DOMAIN = 8'h5A;
   localparam bit [7:0] SECOND_DOMAIN = 8'hA7;
-  localparam bit [31:0] PTP_CTRL_BITS = 32'h0000_0012;  // A_PDELAY_EN, B_TWO_STEP
+  localparam bit [31:0] PTP_CTRL_BITS = 32'h0000_0032;  // A_PDELAY_EN, B_PDELAY_EN, B_TWO_STEP
   localparam int MIN_SYNCS = 12;
   localparam int MIN_ANNOUNCES = 6;
   localparam int MIN_PDELAYS = 6;
 
-  // The last message that can carry the old domain is the Follow_Up of a Sync loaded just before
-  // the write. At 1 Gb/s the Sync waits up to 1.04 us at the generator behind the four other
-  // requesters, and its Follow_Up as long again and then behind an Announce on B, about 3 us in
-  // all with the buffer and MAC.
-  localparam longint SETTLE_PS = 64'd5_000_000;
+  // A message loaded before the write waits at most 1.04 us at the generator (five requesters,
+  // 80 cycles a frame) and then behind one other own frame at its port, so it is on the wire
+  // within about 2.5 us of the write response. Follow_Ups are exempt, they match their Sync.
+  localparam longint SETTLE_PS = 64'd2_500_000;
 
-  longint write_ps = -1;  // PTP_CTRL write issued
-  longint settled_ps;  // end of the settling window
-  bit [7:0] sync_domain[bit [15:0]];  // two-step Syncs on B by sequenceId
-  bit [7:0] sync_interval[bit [15:0]];
+  longint write_ps;  // PTP_CTRL write issued
+  longint done_ps;  // its response
+  bit [7:0] sync_domain[bit [15:0]];  // domain of each Sync by sequenceId, over all ports
+  bit [7:0] two_step_domain[bit [15:0]];  // two-step Syncs on B awaiting their Follow_Up
+  bit [7:0] two_step_log_interval[bit [15:0]];
   int syncs[2][3];  // [before the write or after the window][port]
   int follow_ups[2];
   int announces[2][3];
-  int pdelays[2];
+  int pdelays[2][2];
   int in_window = 0;
   int old_in_window = 0;
 
@@ -44,6 +43,7 @@ class test_bmca_domain extends tb_test;
     bit [15:0] flags;
     bit [15:0] seq;
     bit [79:0] source;
+    bit [15:0] port_number;
     string where;
 
     if (get16(frame, at) == 16'h892F) at += 6;
@@ -62,18 +62,19 @@ class test_bmca_domain extends tb_test;
       env.scoreboard.error($sformatf("%s, not an own message of this setup", where));
       return;
     end
-    if (source != {NODE_ID, 16'h0001})
+    port_number = msg == MSG_PDELAY_REQ ? 16'(port + 1) : 16'd1;
+    if (source != {NODE_ID, port_number})
       env.scoreboard.error($sformatf("%s with sourcePortIdentity %h", where, source));
 
     // Domain by the time the message left
-    if (write_ps < 0 || at_ps < write_ps) begin
+    if (at_ps < write_ps) begin
       phase = 0;
       if (domain != FIRST_DOMAIN)
         env.scoreboard.error($sformatf("%s with domainNumber %h, PTP_CTRL.DOMAIN %h", where,
                                        domain, FIRST_DOMAIN));
-    end else if (at_ps >= settled_ps) begin
+    end else if (at_ps >= done_ps + SETTLE_PS || msg == MSG_FOLLOW_UP) begin
       phase = 1;
-      if (domain != SECOND_DOMAIN)
+      if (domain != SECOND_DOMAIN && msg != MSG_FOLLOW_UP)
         env.scoreboard.error($sformatf("%s with domainNumber %h, PTP_CTRL.DOMAIN %h", where,
                                        domain, SECOND_DOMAIN));
     end else begin
@@ -94,22 +95,26 @@ class test_bmca_domain extends tb_test;
                                          $signed(interval)));
         if (flags[9] != (port == PORT_B))
           env.scoreboard.error($sformatf("%s with twoStepFlag %0d", where, flags[9]));
+        if (sync_domain.exists(seq) && sync_domain[seq] != domain)
+          env.scoreboard.error($sformatf("%s with domainNumber %h, another copy %h", where,
+                                         domain, sync_domain[seq]));
+        sync_domain[seq] = domain;
         if (port == PORT_B) begin
-          sync_domain[seq] = domain;
-          sync_interval[seq] = interval;
+          two_step_domain[seq] = domain;
+          two_step_log_interval[seq] = interval;
         end
       end
       MSG_FOLLOW_UP: begin
-        if (phase >= 0) follow_ups[phase]++;
-        if (port != PORT_B || !sync_domain.exists(seq)) begin
+        if (port != PORT_B || !two_step_domain.exists(seq)) begin
           env.scoreboard.error($sformatf("%s without its two-step Sync", where));
           return;
         end
-        if (domain != sync_domain[seq] || interval != sync_interval[seq])
+        follow_ups[two_step_domain[seq] == SECOND_DOMAIN]++;
+        if (domain != two_step_domain[seq] || interval != two_step_log_interval[seq])
           env.scoreboard.error($sformatf("%s: domainNumber %h and logMessageInterval %0d, its Sync %h and %0d",
-                                         where, domain, $signed(interval), sync_domain[seq],
-                                         $signed(sync_interval[seq])));
-        sync_domain.delete(seq);
+                                         where, domain, $signed(interval),
+                                         two_step_domain[seq], $signed(two_step_log_interval[seq])));
+        two_step_domain.delete(seq);
       end
       MSG_ANNOUNCE: begin
         if (phase >= 0) announces[phase][port]++;
@@ -118,11 +123,9 @@ class test_bmca_domain extends tb_test;
                                          $signed(interval)));
       end
       MSG_PDELAY_REQ: begin
-        if (phase >= 0) pdelays[phase]++;
-        if (port != PORT_A)
-          env.scoreboard.error($sformatf("%s, but only A has PDELAY_EN", where));
+        if (port == PORT_C) env.scoreboard.error($sformatf("%s, not a ring port", where));
+        else if (phase >= 0) pdelays[phase][port]++;
       end
-      default: ;
     endcase
   endfunction
 
@@ -134,10 +137,10 @@ class test_bmca_domain extends tb_test;
   endfunction
 
   function void check_counts(int phase, string what);
-    $display("DOMAIN %s: Syncs A %0d B %0d C %0d, Follow_Ups B %0d, Announces A %0d B %0d C %0d, Pdelay_Req A %0d",
+    $display("DOMAIN %s: Syncs A %0d B %0d C %0d, Follow_Ups B %0d, Announces A %0d B %0d C %0d, Pdelay_Req A %0d B %0d",
              what, syncs[phase][PORT_A], syncs[phase][PORT_B], syncs[phase][PORT_C],
              follow_ups[phase], announces[phase][PORT_A], announces[phase][PORT_B],
-             announces[phase][PORT_C], pdelays[phase]);
+             announces[phase][PORT_C], pdelays[phase][PORT_A], pdelays[phase][PORT_B]);
     for (int port = PORT_A; port <= PORT_C; port++) begin
       if (syncs[phase][port] < MIN_SYNCS)
         env.scoreboard.error($sformatf("%s: %0d Syncs on %s", what, syncs[phase][port],
@@ -146,10 +149,29 @@ class test_bmca_domain extends tb_test;
         env.scoreboard.error($sformatf("%s: %0d Announces on %s", what, announces[phase][port],
                                        port_name(port)));
     end
+    for (int port = PORT_A; port <= PORT_B; port++)
+      if (pdelays[phase][port] < MIN_PDELAYS)
+        env.scoreboard.error($sformatf("%s: %0d Pdelay_Req on %s", what, pdelays[phase][port],
+                                       port_name(port)));
     if (follow_ups[phase] < MIN_SYNCS)
       env.scoreboard.error($sformatf("%s: %0d Follow_Ups on B", what, follow_ups[phase]));
-    if (pdelays[phase] < MIN_PDELAYS)
-      env.scoreboard.error($sformatf("%s: %0d Pdelay_Req on A", what, pdelays[phase]));
+  endfunction
+
+  // The first Sync on B to leave after the write response must still carry the first domain, so
+  // that its Follow_Up, requested only after that Sync's egress report, is requested after the
+  // write
+  function void check_aim();
+    foreach (env.phy[PORT_B].out_log[i]) begin
+      bytes_t frame = env.phy[PORT_B].out_log[i];
+      if (env.phy[PORT_B].sfd_out_log[i] < done_ps) continue;
+      if (get16(frame, 18) != 16'h88F7 || frame[20][3:0] != 4'(MSG_SYNC)) continue;
+      if (frame[24] != FIRST_DOMAIN)
+        env.scoreboard.error($sformatf("the write missed the aimed Sync: seq %0d on B at %0d ns carries %h",
+                                       get16(frame, 50), env.phy[PORT_B].sfd_out_log[i] / 1000,
+                                       frame[24]));
+      return;
+    end
+    env.scoreboard.error("no Sync left B after the write");
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -202,10 +224,8 @@ class test_bmca_domain extends tb_test;
     // First domain
     env.delay_ns(RUN_US * 1000);
 
-    // Aim the write 100 to 300 ns ahead of the SFD of a Sync on B. A local frame takes at least
-    // 320 ns from its request to its SFD, so the write falls between the request of the Sync and
-    // that of its Follow_Up. The earliest phase of the grid stands for a Sync not delayed at the
-    // generator.
+    // Aim the write 100 to 300 ns ahead of the SFD of a Sync on B, at the earliest phase of the
+    // grid, which stands for a Sync not delayed at the generator. check_aim gives the verdict.
     foreach (env.phy[PORT_B].out_log[i]) begin
       bytes_t frame = env.phy[PORT_B].out_log[i];
       if (get16(frame, 18) != 16'h88F7 || frame[20][3:0] != 4'(MSG_SYNC)) continue;
@@ -231,12 +251,12 @@ class test_bmca_domain extends tb_test;
     // Second domain
     write_ps = $time;
     env.reg_write(ADDR_PTP_CTRL, {control[31:16], SECOND_DOMAIN, control[7:0]});
-    settled_ps = $time + SETTLE_PS;
+    done_ps = $time;
     $display("DOMAIN PTP_CTRL.DOMAIN %h written %0d ns before the expected SFD of a Sync on B",
              SECOND_DOMAIN, lead_ps / 1000);
     env.delay_ns(RUN_US * 1000);
 
-    // The tables emptied by the write were empty, and no port starts to take part
+    // States across the write
     clock_status(env.axil, status);
     env.reg_read(ADDR_PTP_COUNTER + 4 * COUNT_STATE_CHANGE, later_changes);
     $display("DOMAIN after the write: A %s, B %s, C %s, STATE_CHANGE %0d, then %0d",
@@ -248,19 +268,20 @@ class test_bmca_domain extends tb_test;
       env.scoreboard.error($sformatf("STATE_CHANGE went from %0d to %0d over the domain write",
                                      changes, later_changes));
 
-    // Stop the messages so that the end of test finds the ports quiet
+    // Quiet ports for the end of test
     env.reg_write(ADDR_SYNC_INTERVAL, 0);
     env.reg_write(ADDR_ANNOUNCE_INTERVAL, 0);
-    env.reg_write(ADDR_PTP_CTRL, {control[31:16], SECOND_DOMAIN, control[7:0]} & ~32'h10);
+    env.reg_write(ADDR_PTP_CTRL, {control[31:16], SECOND_DOMAIN, control[7:0]} & ~32'h30);
     env.delay_ns(10_000);
 
     // Verdict
     check_all();
+    check_aim();
     check_counts(0, "first domain");
     check_counts(1, "second domain");
     $display("DOMAIN settling window: %0d messages, %0d with the first domain", in_window,
              old_in_window);
-    if (sync_domain.size() != 0)
-      env.scoreboard.error($sformatf("%0d Syncs on B without a Follow_Up", sync_domain.size()));
+    if (two_step_domain.size() != 0)
+      env.scoreboard.error($sformatf("%0d Syncs on B without a Follow_Up", two_step_domain.size()));
   endtask
 endclass
