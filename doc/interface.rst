@@ -1110,8 +1110,11 @@ NT_CTRL, NT_INDEX, NT_KEY, NT_STATUS and the result registers
 PTP_CTRL
   A port whose TWO_STEP bit is set sends every Sync as a two-step Sync,
   followed by a Follow_Up of its own, and answers Pdelay_Req messages in
-  two-step form. DOMAIN is the domainNumber of the node's own Pdelay
-  messages. The transparent clock forwards messages of every domain.
+  two-step form. DOMAIN is the domainNumber of the node's own Sync,
+  Follow_Up, Announce and Pdelay_Req messages, and the BMCA and the servo
+  take only messages of this domain. A Pdelay_Resp carries the domainNumber
+  of its request, and the transparent clock forwards messages of every
+  domain.
 
 BMCA_CTRL, DATASET_0, DATASET_1, UTC_OFFSET
   PORT_EN selects the ports whose Announce messages the BMCA takes and on
