@@ -143,7 +143,7 @@ A seed that fails in `make seeds` gets its own line in the test list, named
 `NAME_sSEED` and marked `known`, which the sweep then leaves to that line.
 
 Each figure below is one `.ci/run` in a clean clone with an empty HOME, on
-a machine shared with other jobs.
+a machine shared with other jobs unless the row says otherwise.
 
 | commit | cores | runs | wall time |
 | --- | --- | --- | --- |
@@ -152,12 +152,13 @@ a machine shared with other jobs.
 | 08cb0df | 8 | 134 tests, 14 formal tasks, all 104 mutant rows, because the mutant table had changed | 1,487 s |
 | 1fc0929 | 8 | 143 tests, 14 formal tasks, all 104 mutant rows, because the mutant table had changed, beside a full `make test` and two equivalence proofs | 1,849 s |
 | 69dede4 | 8 | 146 tests, 14 formal tasks, no mutant row, beside two other node tests | 2,346 s |
+| 8a8744a | 8 | 147 tests, 14 formal tasks, no mutant row, nothing else running | 1,010 s |
 
 When the mutant table changes, CI runs every row, and that case was not
 timed on 2 cores. The runs on 1fc0929 and 69dede4 took more than the 30
 minutes that CI may take on 8 cores, on machines shared with other runs. On
-69dede4 the wall times of the tests add up to 16,335 s, about 34 minutes of
-eight jobs, so the CI list is too long for the limit (Known issues). The last
+69dede4 the wall times of the tests add up to 16,335 s, and on 8a8744a,
+with the machine to itself, to 6,832 s. The last
 full mutant run is `make mutants` on 737f303: 84 killed, 18 counted
 equivalent and 2 waived. A landing that changes no RTL file and not the
 mutant table runs no mutant row. `make regress` has not yet run
@@ -268,11 +269,9 @@ reason. None of them makes `make test` fail.
   `o_cells_ret_ctx` output rather than to a difference in behaviour, but it
   was not traced. M17 and M22 stand as equivalent only by the arguments in
   `dv/mutants/exempt.tsv`.
-- `make ci` took 2,346 s on 8 cores in a clean clone on 69dede4, more than
-  the 30 minutes that CI may take there. The machine ran two other node
-  tests beside it, but the CI tests' own wall times add up to about 34
-  minutes of eight jobs. The CI list was not cut down, and the run was not
-  repeated on an idle machine or timed on 2 cores.
+- `make ci` stays within the 30 minutes that CI may take on 8 cores only
+  on a machine it has to itself: 1,010 s on 8a8744a, but 2,346 s on
+  69dede4 beside two other node tests. It has not been timed on 2 cores.
 - The servo drops a Sync sample whose combination window closes while the
   loop is still busy with the previous one, and a Sync that was not admitted
   gives no sample.
