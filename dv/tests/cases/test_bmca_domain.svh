@@ -26,6 +26,7 @@ class test_bmca_domain extends tb_test;
   int pdelays[2][2];
   int in_window = 0;
   int old_in_window = 0;
+  bit aim_checked = 0;
 
   // ---------------------------------------------------------------------------
   // DECODE AND CHECK
@@ -34,8 +35,15 @@ class test_bmca_domain extends tb_test;
     return $clog2(interval_us + 1) - 1 - 19;
   endfunction
 
-  function void check_frame(int port, bytes_t frame, longint at_ps);
+  // Offset of the PTP header, or -1 for another frame
+  function int header_at(bytes_t frame);
     int at = 12;
+    if (get16(frame, at) == 16'h892F) at += 6;
+    return get16(frame, at) == 16'h88F7 ? at + 2 : -1;
+  endfunction
+
+  function void check_frame(int port, bytes_t frame, longint at_ps);
+    int at = header_at(frame);
     int msg;
     int phase;
     bit [7:0] domain;
@@ -46,9 +54,7 @@ class test_bmca_domain extends tb_test;
     bit [15:0] port_number;
     string where;
 
-    if (get16(frame, at) == 16'h892F) at += 6;
-    if (get16(frame, at) != 16'h88F7) return;
-    at += 2;
+    if (at < 0) return;
     msg = int'(frame[at][3:0]);
     domain = frame[at+4];
     flags = get16(frame, at + 6);
@@ -102,6 +108,7 @@ class test_bmca_domain extends tb_test;
         if (port == PORT_B) begin
           two_step_domain[seq] = domain;
           two_step_log_interval[seq] = interval;
+          check_aim(at_ps, domain, seq);
         end
       end
       MSG_FOLLOW_UP: begin
@@ -160,18 +167,12 @@ class test_bmca_domain extends tb_test;
   // The first Sync on B to leave after the write response must still carry the first domain, so
   // that its Follow_Up, requested only after that Sync's egress report, is requested after the
   // write
-  function void check_aim();
-    foreach (env.phy[PORT_B].out_log[i]) begin
-      bytes_t frame = env.phy[PORT_B].out_log[i];
-      if (env.phy[PORT_B].sfd_out_log[i] < done_ps) continue;
-      if (get16(frame, 18) != 16'h88F7 || frame[20][3:0] != 4'(MSG_SYNC)) continue;
-      if (frame[24] != FIRST_DOMAIN)
-        env.scoreboard.error($sformatf("the write missed the aimed Sync: seq %0d on B at %0d ns carries %h",
-                                       get16(frame, 50), env.phy[PORT_B].sfd_out_log[i] / 1000,
-                                       frame[24]));
-      return;
-    end
-    env.scoreboard.error("no Sync left B after the write");
+  function void check_aim(longint at_ps, bit [7:0] domain, bit [15:0] seq);
+    if (aim_checked || at_ps < done_ps) return;
+    aim_checked = 1;
+    if (domain != FIRST_DOMAIN)
+      env.scoreboard.error($sformatf("the write missed the aimed Sync: seq %0d on B at %0d ns carries %h",
+                                     seq, at_ps / 1000, domain));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -228,7 +229,8 @@ class test_bmca_domain extends tb_test;
     // grid, which stands for a Sync not delayed at the generator. check_aim gives the verdict.
     foreach (env.phy[PORT_B].out_log[i]) begin
       bytes_t frame = env.phy[PORT_B].out_log[i];
-      if (get16(frame, 18) != 16'h88F7 || frame[20][3:0] != 4'(MSG_SYNC)) continue;
+      int at = header_at(frame);
+      if (at < 0 || frame[at][3:0] != 4'(MSG_SYNC)) continue;
       if (first_ps < 0) begin
         first_ps = env.phy[PORT_B].sfd_out_log[i];
         phase_ps = 0;
@@ -276,7 +278,7 @@ class test_bmca_domain extends tb_test;
 
     // Verdict
     check_all();
-    check_aim();
+    if (!aim_checked) env.scoreboard.error("no Sync left B after the write");
     check_counts(0, "first domain");
     check_counts(1, "second domain");
     $display("DOMAIN settling window: %0d messages, %0d with the first domain", in_window,
