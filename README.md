@@ -153,6 +153,7 @@ a machine shared with other jobs unless the row says otherwise.
 | 1fc0929 | 8 | 143 tests, 14 formal tasks, all 104 mutant rows, because the mutant table had changed, beside a full `make test` and two equivalence proofs | 1,849 s |
 | 69dede4 | 8 | 146 tests, 14 formal tasks, no mutant row, beside two other node tests | 2,346 s |
 | 8a8744a | 8 | 147 tests, 14 formal tasks, no mutant row, nothing else running | 1,010 s |
+| b0a5804 | 8 | 147 tests, 14 formal tasks, no mutant row, nothing else running | 1,024 s |
 
 When the mutant table changes, CI runs every row, and that case was not
 timed on 2 cores. The runs on 1fc0929 and 69dede4 took more than the 30
