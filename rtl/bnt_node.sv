@@ -284,6 +284,9 @@ module bnt_node
 
   logic                    [   NUM_EGRESS-1:0]                      cut_end;
   logic                    [   NUM_EGRESS-1:0]                      cut_end_bad;
+  logic                    [   NUM_EGRESS-1:0]                      cut_end_open;
+  logic                    [   NUM_EGRESS-1:0]                      cut_tail;
+  logic                    [   NUM_EGRESS-1:0]                      cut_tail_bad;
   logic                    [   NUM_EGRESS-1:0][          MAC_W-1:0] cut_end_sa;
   logic                    [   NUM_EGRESS-1:0][          SEQ_W-1:0] cut_end_seq;
   global_ev_t                                                       glb_ev;
@@ -440,10 +443,12 @@ module bnt_node
       .o_release_handle(release_handle),
       .i_cut_end       (cut_end),
       .i_cut_end_bad   (cut_end_bad),
+      .i_cut_end_open  (cut_end_open),
       .i_cut_end_sa    (cut_end_sa),
       .i_cut_end_seq   (cut_end_seq),
+      .i_cut_tail      (cut_tail),
+      .i_cut_tail_bad  (cut_tail_bad),
       .i_tx_flush      (egress_flush[NUM_RING-1:0]),
-      .i_underrun      (underrun),
       .i_ctx_avail     (ctx_avail),
       .i_ctx_next      (ctx_next),
       .o_ctx_bind_valid(ctx_bind_valid),
@@ -665,6 +670,11 @@ module bnt_node
   // TRANSMIT
   // ---------------------------------------------------------------------------
   mac_word_t [NUM_EGRESS-1:0] mac_word;
+  /* verilator lint_off UNUSEDSIGNAL */  // the interlink takes no cut-through copy
+  logic      [NUM_EGRESS-1:0] mac_word_cut;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [NUM_EGRESS-1:0] mac_cut_done;
+  logic      [NUM_EGRESS-1:0] mac_cut_bad;
   logic      [NUM_EGRESS-1:0] mac_valid;
   logic      [NUM_EGRESS-1:0] mac_ready;
   logic      [NUM_EGRESS-1:0] tx_start;
@@ -697,6 +707,7 @@ module bnt_node
         .o_word_ready  (rd_ready[port]),
         .i_desc        (rd_desc[port]),
         .o_word        (mac_word[port]),
+        .o_word_cut    (mac_word_cut[port]),
         .o_word_valid  (mac_valid[port]),
         .i_word_ready  (mac_ready[port]),
         .o_tuser       (tuser[port]),
@@ -704,6 +715,8 @@ module bnt_node
         .i_start_skip  (tx_skip[port]),
         .i_mac_open    (mac_open[port]),
         .i_mac_active  (mac_active[port]),
+        .i_mac_cut_done(mac_cut_done[port]),
+        .i_mac_cut_bad (mac_cut_bad[port]),
         .i_speed       (port_speed[port]),
         .i_tx_latency  (tx_latency[port]),
         .i_now         (now),
@@ -717,8 +730,11 @@ module bnt_node
         .o_ctx_lost    (path_ctx_lost[port]),
         .o_cut_end     (cut_end[port]),
         .o_cut_end_bad (cut_end_bad[port]),
+        .o_cut_end_open(cut_end_open[port]),
         .o_cut_end_sa  (cut_end_sa[port]),
         .o_cut_end_seq (cut_end_seq[port]),
+        .o_cut_tail    (cut_tail[port]),
+        .o_cut_tail_bad(cut_tail_bad[port]),
         .o_tx_frame    (tx_frame[port]),
         .o_tx_bad      (tx_bad[port]),
         .o_busy        (path_busy[port])
@@ -729,6 +745,7 @@ module bnt_node
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_word      (mac_word[PORT_A]),
+      .i_word_cut  (mac_word_cut[PORT_A]),
       .i_word_valid(mac_valid[PORT_A]),
       .o_word_ready(mac_ready[PORT_A]),
       .i_enable    (cfg.port_en[PORT_A]),
@@ -741,6 +758,8 @@ module bnt_node
       .o_frame     (mac_frame[RING_A]),
       .o_tail_drop (mac_tail_drop[RING_A]),
       .i_drop_busy (tail_drop[PORT_A]),
+      .o_cut_done  (mac_cut_done[PORT_A]),
+      .o_cut_bad   (mac_cut_bad[PORT_A]),
       .o_active    (tx_active[RING_A]),
       .i_path_busy (port_busy[RING_A]),
       .o_flush     (tx_flush[RING_A]),
@@ -755,6 +774,7 @@ module bnt_node
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_word      (mac_word[PORT_B]),
+      .i_word_cut  (mac_word_cut[PORT_B]),
       .i_word_valid(mac_valid[PORT_B]),
       .o_word_ready(mac_ready[PORT_B]),
       .i_enable    (cfg.port_en[PORT_B]),
@@ -767,6 +787,8 @@ module bnt_node
       .o_frame     (mac_frame[RING_B]),
       .o_tail_drop (mac_tail_drop[RING_B]),
       .i_drop_busy (tail_drop[PORT_B]),
+      .o_cut_done  (mac_cut_done[PORT_B]),
+      .o_cut_bad   (mac_cut_bad[PORT_B]),
       .o_active    (tx_active[RING_B]),
       .i_path_busy (port_busy[RING_B]),
       .o_flush     (tx_flush[RING_B]),
@@ -778,9 +800,11 @@ module bnt_node
   );
 
   // The interlink sender takes every word and starts every frame it takes.
-  assign tx_skip[PORT_C]  = 1'b0;
-  assign mac_open[PORT_C] = 1'b1;
-  assign mac_active       = {1'b1, tx_active};
+  assign tx_skip[PORT_C]      = 1'b0;
+  assign mac_open[PORT_C]     = 1'b1;
+  assign mac_cut_done[PORT_C] = 1'b0;
+  assign mac_cut_bad[PORT_C]  = 1'b0;
+  assign mac_active           = {1'b1, tx_active};
 
   bnt_axis_tx u_axis_tx (
       .i_clk       (i_clk),

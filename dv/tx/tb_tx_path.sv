@@ -218,6 +218,9 @@ module tb_tx_path;
   mac_word_t      mac_word       [NUM_PATHS];
   logic           mac_valid      [NUM_PATHS];
   logic           mac_ready      [NUM_PATHS];
+  logic           mac_word_cut   [NUM_PATHS];
+  logic           mac_cut_done   [NUM_PATHS];
+  logic           mac_cut_bad    [NUM_PATHS];
   m_tuser_t       tuser          [NUM_PATHS];
   logic           start          [NUM_PATHS];
   logic           skip           [NUM_PATHS];
@@ -252,6 +255,9 @@ module tb_tx_path;
     /* verilator lint_off UNUSEDSIGNAL */
     logic            cut_end;
     logic            cut_end_bad;
+    logic            cut_end_open;
+    logic            cut_tail;
+    logic            cut_tail_bad;
     logic     [47:0] cut_end_sa;
     logic     [15:0] cut_end_seq;
     logic            tx_frame;
@@ -269,6 +275,7 @@ module tb_tx_path;
         .o_word_ready  (in_ready[path]),
         .i_desc        (in_desc[path]),
         .o_word        (mac_word[path]),
+        .o_word_cut    (mac_word_cut[path]),
         .o_word_valid  (mac_valid[path]),
         .i_word_ready  (mac_ready[path]),
         .o_tuser       (tuser[path]),
@@ -276,6 +283,8 @@ module tb_tx_path;
         .i_start_skip  (skip[path]),
         .i_mac_open    (open[path]),
         .i_mac_active  (active[path]),
+        .i_mac_cut_done(mac_cut_done[path]),
+        .i_mac_cut_bad (mac_cut_bad[path]),
         .i_speed       (path == RING && mii ? SPEED_100 : SPEED_1000),
         .i_tx_latency  (32'd0),
         .i_now         (now),
@@ -289,6 +298,9 @@ module tb_tx_path;
         .o_ctx_lost    (ctx_lost[path]),
         .o_cut_end     (cut_end),
         .o_cut_end_bad (cut_end_bad),
+        .o_cut_end_open(cut_end_open),
+        .o_cut_tail    (cut_tail),
+        .o_cut_tail_bad(cut_tail_bad),
         .o_cut_end_sa  (cut_end_sa),
         .o_cut_end_seq (cut_end_seq),
         .o_tx_frame    (tx_frame),
@@ -319,6 +331,7 @@ module tb_tx_path;
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_word      (mac_word[RING]),
+      .i_word_cut  (mac_word_cut[RING]),
       .i_word_valid(mac_valid[RING]),
       .o_word_ready(mac_ready[RING]),
       .i_enable    (port_enable),
@@ -331,6 +344,8 @@ module tb_tx_path;
       .o_frame     (ring_frame),
       .o_tail_drop (ring_tail_drop),
       .i_drop_busy (1'b0),
+      .o_cut_done  (mac_cut_done[RING]),
+      .o_cut_bad   (mac_cut_bad[RING]),
       .o_active    (active[RING]),
       .i_path_busy (ring_busy),
       .o_flush     (ring_flush),
@@ -357,6 +372,8 @@ module tb_tx_path;
       .o_start     (start[LINK])
   );
 
+  assign mac_cut_done[LINK] = 1'b0;
+  assign mac_cut_bad[LINK]  = 1'b0;
   assign skip[LINK]   = 1'b0;
   assign open[LINK]   = 1'b1;
   assign active[LINK] = 1'b1;

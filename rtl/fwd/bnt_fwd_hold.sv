@@ -29,11 +29,13 @@ module bnt_fwd_hold
     input  logic                                 i_dup_flush,
     input  logic       [NUM_RING-1:0]            i_cut_end,
     input  logic       [NUM_RING-1:0]            i_cut_end_bad,
+    input  logic       [NUM_RING-1:0]            i_cut_end_open,   // its MAC verdict follows
     input  logic       [NUM_RING-1:0][MAC_W-1:0] i_cut_end_sa,
     input  logic       [NUM_RING-1:0][SEQ_W-1:0] i_cut_end_seq,
+    input  logic       [NUM_RING-1:0]            i_cut_tail,       // verdict of the oldest open end
+    input  logic       [NUM_RING-1:0]            i_cut_tail_bad,
     input  logic       [NUM_RING-1:0]            i_egress_idle,
     input  logic       [NUM_RING-1:0]            i_tx_flush,       // transmit path held in reset
-    input  logic       [NUM_RING-1:0]            i_underrun,
     input  speed_e     [NUM_RING-1:0]            i_speed,
     output logic       [NUM_RING-1:0]            o_cut_busy,       // key slot taken
     output logic       [NUM_RING-1:0]            o_cut_live,
@@ -41,28 +43,33 @@ module bnt_fwd_hold
     output logic                                 o_hold_idle       // both hold slots free
 );
 
-  // After a good end report the slot waits for an underrun of the copy to come
-  // through the transmit crossing, about four transmit clocks and a few core
-  // cycles, with margin. A copy met by a transmit reset is let go after the
-  // same time with its port idle, which also covers the report of a copy read
-  // just before the reset.
+  // A copy met by a transmit reset is let go once its port has been idle for
+  // the settle time, which covers the report of a copy read just before the
+  // reset.
   localparam int SETTLE_1000 = 64;
   localparam int SETTLE_100 = 256;
   localparam int SETTLE_10 = 2048;
   localparam int CUT_TIMER_W = $clog2(SETTLE_10 + 1);
+  localparam int TAIL_DEPTH = 2;  // open end reports of one port
+  localparam int TAIL_W = $clog2(TAIL_DEPTH + 1);
+  localparam int TAIL_IDX_W = $clog2(TAIL_DEPTH);
 
   // ---------------------------------------------------------------------------
   // CUT-THROUGH CLEARS
   // ---------------------------------------------------------------------------
-  // A bad end report clears the bit of its copy. So does a copy that left bad
-  // without one (an underrun, or a drop by a transmit reset), from its slot.
+  // A copy that left bad clears its bit. The slot's copy does so from its bad end
+  // report or when it is let go, and a copy past its slot from a bad verdict of
+  // the MAC. Each waits for the port's clear register, the slot's copy first.
   logic [NUM_RING-1:0]            clear_valid_r;
   logic [NUM_RING-1:0][MAC_W-1:0] clear_sa_r;
   logic [NUM_RING-1:0][SEQ_W-1:0] clear_seq_r;
   logic                           clear_index;
   logic [NUM_RING-1:0]            cut_kill_r;  // slot's copy left bad, its clear not queued yet
+  logic [NUM_RING-1:0]            tail_kill_r;  // copy past its slot left bad, clear not queued
+  logic [NUM_RING-1:0][KEY_W-1:0] tail_kill_key_r;
   logic [NUM_RING-1:0]            cut_done;  // end report of the slot's copy
   logic [NUM_RING-1:0]            kill_take;
+  logic [NUM_RING-1:0]            tail_take;
   logic [NUM_RING-1:0][KEY_W-1:0] cut_key_r;
 
   assign clear_index   = !clear_valid_r[0];
@@ -72,12 +79,13 @@ module bnt_fwd_hold
   assign o_clear_seq   = clear_seq_r[clear_index];
 
   for (genvar p = 0; p < NUM_RING; p++) begin : g_clear
-    assign kill_take[p] = cut_kill_r[p] && !clear_valid_r[p] && !(cut_done[p] && i_cut_end_bad[p]);
+    assign kill_take[p] = cut_kill_r[p] && !clear_valid_r[p];
+    assign tail_take[p] = tail_kill_r[p] && !clear_valid_r[p] && !cut_kill_r[p];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         clear_valid_r[p] <= 1'b0;
-      end else if ((cut_done[p] && i_cut_end_bad[p]) || kill_take[p]) begin
+      end else if (kill_take[p] || tail_take[p]) begin
         clear_valid_r[p] <= 1'b1;
       end else if (i_clear_take && (clear_index == 1'(p))) begin
         clear_valid_r[p] <= 1'b0;
@@ -85,8 +93,76 @@ module bnt_fwd_hold
     end
 
     always_ff @(posedge i_clk) begin
-      if ((cut_done[p] && i_cut_end_bad[p]) || kill_take[p]) begin
+      if (kill_take[p]) begin
         {clear_sa_r[p], clear_seq_r[p]} <= cut_key_r[p];
+      end else if (tail_take[p]) begin
+        {clear_sa_r[p], clear_seq_r[p]} <= tail_kill_key_r[p];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TAIL REPORTS
+  // ---------------------------------------------------------------------------
+  // A good end report frees the slot at once, so the next copy can be cut through
+  // while the MAC still sends this one. Its key waits here, in report order, for
+  // the verdict. A report that the slot did not take (a bad end, or a copy that a
+  // flush forgot) still owes its verdict and keeps an entry that clears nothing.
+  logic [NUM_RING-1:0][TAIL_DEPTH-1:0]            tail_own_r;  // a bad verdict clears the key
+  logic [NUM_RING-1:0][TAIL_DEPTH-1:0][KEY_W-1:0] tail_key_r;
+  logic [NUM_RING-1:0][    TAIL_W-1:0]            tail_count_r;
+  logic [NUM_RING-1:0]                            tail_push;
+  logic [NUM_RING-1:0]                            tail_push_own;
+  logic [NUM_RING-1:0][    TAIL_W-1:0]            tail_slot;  // place of a push after the pop
+
+  for (genvar p = 0; p < NUM_RING; p++) begin : g_tail
+    assign tail_push[p]     = i_cut_end[p] && i_cut_end_open[p];
+    assign tail_push_own[p] = cut_done[p] && !i_cut_end_bad[p] && !i_dup_flush;
+    assign tail_slot[p]     = tail_count_r[p] - TAIL_W'(i_cut_tail[p]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        tail_count_r[p] <= '0;
+        tail_own_r[p]   <= '0;
+        tail_kill_r[p]  <= 1'b0;
+      end else begin
+        tail_count_r[p] <= tail_slot[p] + TAIL_W'(tail_push[p]);
+
+        if (i_cut_tail[p]) begin
+          for (int k = 0; k < TAIL_DEPTH - 1; k++) begin
+            tail_own_r[p][k] <= tail_own_r[p][k+1];
+          end
+          tail_own_r[p][TAIL_DEPTH-1] <= 1'b0;
+        end
+        if (tail_push[p]) begin
+          tail_own_r[p][tail_slot[p][TAIL_IDX_W-1:0]] <= tail_push_own[p];
+        end
+        // A flush forgets the bits, so no open report clears one any more.
+        if (i_dup_flush) begin
+          tail_own_r[p] <= '0;
+        end
+
+        if (i_dup_flush) begin
+          tail_kill_r[p] <= 1'b0;
+        end else if (i_cut_tail[p] && i_cut_tail_bad[p] && tail_own_r[p][0]) begin
+          tail_kill_r[p] <= 1'b1;
+        end else if (tail_take[p]) begin
+          tail_kill_r[p] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_cut_tail[p]) begin
+        for (int k = 0; k < TAIL_DEPTH - 1; k++) begin
+          tail_key_r[p][k] <= tail_key_r[p][k+1];
+        end
+      end
+      if (i_cut_tail[p] && i_cut_tail_bad[p] && tail_own_r[p][0]) begin
+        tail_kill_key_r[p] <= tail_key_r[p][0];
+      end
+      if (tail_push[p]) begin
+        tail_key_r[p][tail_slot[p][TAIL_IDX_W-1:0]] <= cut_key_r[p];
       end
     end
   end
@@ -101,8 +177,6 @@ module bnt_fwd_hold
   // decides. The frame's release waits in the slot meanwhile.
   logic [NUM_RING-1:0] cut_claim_r;  // cut-through copy in the result queue
   logic [NUM_RING-1:0] cut_live_r;  // committed, end not seen yet
-  logic [NUM_RING-1:0] cut_settle_r;  // good end seen, an underrun may follow
-  logic [NUM_RING-1:0] cut_underrun_r;  // underrun seen while live
   logic [NUM_RING-1:0] cut_dropped_r;  // met by a transmit reset
   logic [NUM_RING-1:0][CUT_TIMER_W-1:0] cut_timer_r;
   logic [NUM_RING-1:0][CUT_TIMER_W-1:0] cut_limit;
@@ -132,8 +206,26 @@ module bnt_fwd_hold
   assign head_ring = (i_res_head.dup_bit == BIT_FWD_B);
   assign end_pop   = i_res_pop && !i_res_head.is_copy;
 
+  // Keys still owned by copies past their slot, against the copy being decided and
+  // the parked copy
+  logic [NUM_RING-1:0] tail_match;
+  logic [NUM_RING-1:0] tail_match_held;
+
+  always_comb begin
+    for (int p = 0; p < NUM_RING; p++) begin
+      tail_match[p]      = tail_kill_r[p] && (tail_kill_key_r[p] == i_key);
+      tail_match_held[p] = tail_kill_r[p] && (tail_kill_key_r[p] == hold_key_r[p]);
+      for (int k = 0; k < TAIL_DEPTH; k++) begin
+        if ((TAIL_W'(k) < tail_count_r[p]) && tail_own_r[p][k]) begin
+          tail_match[p]      = tail_match[p] || (tail_key_r[p][k] == i_key);
+          tail_match_held[p] = tail_match_held[p] || (tail_key_r[p][k] == hold_key_r[p]);
+        end
+      end
+    end
+  end
+
   for (genvar p = 0; p < NUM_RING; p++) begin : g_hold_match
-    assign cut_busy[p] = cut_claim_r[p] || cut_live_r[p] || cut_settle_r[p] || cut_kill_r[p];
+    assign cut_busy[p] = cut_claim_r[p] || cut_live_r[p] || cut_kill_r[p];
     assign cut_claim[p] = i_forward && i_req.desc.cut && (i_ring == 1'(p));
     assign cut_pop[p] = i_res_pop && i_res_head.is_copy && i_res_head.cut
         && (i_res_head.dup_bit != BIT_DELIV) && (head_ring == 1'(p));
@@ -145,11 +237,11 @@ module bnt_fwd_hold
 
     // A bad end whose clear is not queued yet still owns the bit.
     assign hold_match[p] = (cut_busy[p] && (cut_key_r[p] == i_key))
-        || (clear_valid_r[p] && ({clear_sa_r[p], clear_seq_r[p]} == i_key));
+        || (clear_valid_r[p] && ({clear_sa_r[p], clear_seq_r[p]} == i_key)) || tail_match[p];
     assign hold_claim[p] = i_forward && i_gated && !i_req.desc.cut && (i_ring == 1'(p))
         && hold_match[p] && (hold_state_r[p] == HOLD_FREE);
     assign hold_pop[p] = i_res_pop && i_res_head.is_copy && i_res_head.hold && (head_ring == 1'(p));
-    assign hold_waiting[p] = cut_busy[p] && (cut_key_r[p] == hold_key_r[p]);
+    assign hold_waiting[p] = (cut_busy[p] && (cut_key_r[p] == hold_key_r[p])) || tail_match_held[p];
     assign hold_ready[p] = (hold_state_r[p] == HOLD_PARKED) && !hold_waiting[p]
         && !clear_valid_r[p] && !end_pop;
     assign hold_same[p] = (hold_state_r[p] == HOLD_PARKED) && !hold_release_r[p]
@@ -184,20 +276,15 @@ module bnt_fwd_hold
   end
 
   // CUT-THROUGH COPY IN PROGRESS
-  // A good end report holds the slot a little longer, because an underrun of
-  // the copy crosses from the transmit clock after it. An underrun turns the
-  // copy bad. A copy met by a transmit reset may be dropped unread and then
-  // never reports, so once its port has stayed idle for the settle time it is
-  // taken as dropped.
+  // A copy met by a transmit reset may be dropped unread and then never reports,
+  // so once its port has stayed idle for the settle time it is taken as dropped.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cut_claim_r    <= '0;
-      cut_live_r     <= '0;
-      cut_settle_r   <= '0;
-      cut_underrun_r <= '0;
-      cut_dropped_r  <= '0;
-      cut_kill_r     <= '0;
-      cut_timer_r    <= '0;
+      cut_claim_r   <= '0;
+      cut_live_r    <= '0;
+      cut_dropped_r <= '0;
+      cut_kill_r    <= '0;
+      cut_timer_r   <= '0;
     end else begin
       for (int p = 0; p < NUM_RING; p++) begin
         if (cut_claim[p]) begin
@@ -212,47 +299,27 @@ module bnt_fwd_hold
 
         // A flush forgets the bit, so the copy no longer owns it.
         if (i_dup_flush) begin
-          cut_live_r[p]     <= 1'b0;
-          cut_settle_r[p]   <= 1'b0;
-          cut_underrun_r[p] <= 1'b0;
-          cut_dropped_r[p]  <= 1'b0;
-          cut_kill_r[p]     <= 1'b0;
-          cut_timer_r[p]    <= '0;
+          cut_live_r[p]    <= 1'b0;
+          cut_dropped_r[p] <= 1'b0;
+          cut_kill_r[p]    <= 1'b0;
+          cut_timer_r[p]   <= '0;
         end else if (cut_pop[p] && i_enq_commit) begin
-          cut_live_r[p]     <= 1'b1;
-          cut_underrun_r[p] <= 1'b0;
-          cut_dropped_r[p]  <= i_tx_flush[p];
-          cut_timer_r[p]    <= '0;
+          cut_live_r[p]    <= 1'b1;
+          cut_dropped_r[p] <= i_tx_flush[p];
+          cut_timer_r[p]   <= '0;
         end else if (cut_done[p]) begin
           cut_live_r[p]  <= 1'b0;
+          cut_kill_r[p]  <= i_cut_end_bad[p];
           cut_timer_r[p] <= '0;
-          if (!i_cut_end_bad[p]) begin
-            cut_settle_r[p] <= !(cut_underrun_r[p] || i_underrun[p]);
-            cut_kill_r[p]   <= cut_underrun_r[p] || i_underrun[p];
-          end
         end else if (cut_let_go[p]) begin
           cut_live_r[p]  <= 1'b0;
           cut_kill_r[p]  <= 1'b1;
           cut_timer_r[p] <= '0;
         end else if (cut_live_r[p]) begin
-          if (i_underrun[p]) begin
-            cut_underrun_r[p] <= 1'b1;
-          end
           if (i_tx_flush[p]) begin
             cut_dropped_r[p] <= 1'b1;
           end
           cut_timer_r[p] <= (cut_dropped_r[p] && i_egress_idle[p]) ? cut_timer_r[p] + 1'b1 : '0;
-        end else if (cut_settle_r[p]) begin
-          if (i_underrun[p]) begin
-            cut_settle_r[p] <= 1'b0;
-            cut_kill_r[p]   <= 1'b1;
-            cut_timer_r[p]  <= '0;
-          end else if (cut_timer_r[p] >= cut_limit[p]) begin
-            cut_settle_r[p] <= 1'b0;
-            cut_timer_r[p]  <= '0;
-          end else begin
-            cut_timer_r[p] <= cut_timer_r[p] + 1'b1;
-          end
         end
       end
     end
@@ -328,13 +395,6 @@ module bnt_fwd_hold
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_clear_not_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cut_done[0] && i_cut_end_bad[0]) |-> (!clear_valid_r[0] || (i_clear_take && !clear_index)));
-  a_clear_not_lost_b :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cut_done[1] && i_cut_end_bad[1])
-      |-> (!clear_valid_r[1] || (i_clear_take && clear_index)));
   a_flush_no_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dup_flush |-> ((cut_claim_r == '0) && (hold_state_r[0] == HOLD_FREE)
@@ -377,37 +437,27 @@ module bnt_fwd_hold
 
   // CUT-THROUGH ENDS
   // Every end report belongs to a committed copy, so a copy let go after a
-  // transmit reset never reports later. Every underrun of a ring port hits a
-  // cut-through copy still in its slot, or one whose bad end was reported
-  // within the settle time (the stall timeout can end a copy whose transmit
-  // FIFO is already running dry), so the settle time covers the crossing.
-  logic [NUM_RING-1:0][CUT_TIMER_W-1:0] bad_window_r;  // settle time after a bad end report
-
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_RING; p++) begin
-      if (!i_rst_n) begin
-        bad_window_r[p] <= '0;
-      end else if (cut_done[p] && i_cut_end_bad[p]) begin
-        bad_window_r[p] <= cut_limit[p];
-      end else if (bad_window_r[p] != '0) begin
-        bad_window_r[p] <= bad_window_r[p] - 1'b1;
-      end
-    end
-  end
-
+  // transmit reset never reports later. A good end always waits for its verdict.
   for (genvar p = 0; p < NUM_RING; p++) begin : g_cut_end_assert
     a_cut_end_owed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut_end[p] |-> (cut_owed_r[p] != '0));
-    a_underrun_on_cut :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_underrun[p] |-> (cut_live_r[p] || cut_settle_r[p] || (bad_window_r[p] != '0)
-                           || (cut_owed_r[p] != '0)));
     a_cut_owed_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_owed_r[p] != 2'd3);
     a_good_end_key :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (cut_done[p] && !i_cut_end_bad[p])
         |-> ({i_cut_end_sa[p], i_cut_end_seq[p]} == cut_key_r[p]));
+    a_good_end_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_cut_end[p] && !i_cut_end_bad[p] |-> i_cut_end_open[p]);
+    a_tail_owed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut_tail[p] |-> (tail_count_r[p] != '0));
+    a_tail_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tail_push[p] |-> (tail_slot[p] != TAIL_W'(TAIL_DEPTH)));
+    a_tail_kill_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_cut_tail[p] && i_cut_tail_bad[p] && tail_own_r[p][0] |-> !tail_kill_r[p]);
   end
 `endif
 

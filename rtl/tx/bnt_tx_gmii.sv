@@ -10,6 +10,7 @@ module bnt_tx_gmii
     input  logic                    i_enable,      // synchronized
     input  speed_e                  i_speed,       // synchronized, changed only while disabled
     input  mac_word_t               i_word,        // FIFO head
+    input  logic                    i_cut,         // the head's frame is a cut-through copy
     input  logic                    i_word_valid,
     output logic                    o_word_ready,
     input  logic      [LEVEL_W-1:0] i_level,
@@ -20,7 +21,9 @@ module bnt_tx_gmii
     output logic                    o_skip,        // a frame dropped before its start
     output logic                    o_underrun,
     output logic                    o_bad,         // FCS inverted other than by an underrun
-    output logic                    o_end          // last FCS byte out, or a frame dropped by rule
+    output logic                    o_end,         // last FCS byte out, or a frame dropped by rule
+    output logic                    o_cut_good,    // a cut-through copy ended good on the wire
+    output logic                    o_cut_bad      // a cut-through copy ended bad or never started
 );
 
   localparam int COUNT_W = 4;
@@ -69,6 +72,7 @@ module bnt_tx_gmii
   logic      [       31:0] crc_nxt;
   logic                    drop_r;  // discarding the rest of an aborted frame
   logic                    drop_nxt;
+  logic                    cut_r;  // the frame on the wire is a cut-through copy
   logic      [        7:0] txd_r;
   logic                    tx_en_r;
   logic                    tx_er_r;
@@ -268,6 +272,7 @@ module bnt_tx_gmii
       half_r  <= 1'b0;
       bad_r   <= 1'b0;
       drop_r  <= 1'b0;
+      cut_r   <= 1'b0;
       lane_r  <= '0;
       txd_r   <= '0;
       tx_en_r <= 1'b0;
@@ -279,6 +284,9 @@ module bnt_tx_gmii
       bad_r   <= bad_nxt;
       drop_r  <= drop_nxt;
       lane_r  <= lane_nxt;
+      if (start) begin
+        cut_r <= i_cut;
+      end
       txd_r   <= txd_nxt;
       tx_en_r <= tx_en_nxt;
       tx_er_r <= tx_er_nxt;
@@ -301,6 +309,17 @@ module bnt_tx_gmii
   // in its FCS gives no end. A disable in the preamble or before the start drops it.
   assign o_end = o_skip || (i_active && slot_end && (((state_r == ST_FCS) && (count_r == FCS_LAST))
       || ((state_r == ST_PREAMBLE) && !i_enable)));
+
+  // CUT-THROUGH VERDICT
+  // A cut-through copy is good only once its last FCS byte is out uninverted. One dropped
+  // in its preamble or before its start never left.
+  logic frame_end;
+  logic sent_good;
+
+  assign frame_end  = o_end && !o_skip;
+  assign sent_good  = (state_r == ST_FCS) && !bad_r;
+  assign o_cut_good = frame_end && cut_r && sent_good;
+  assign o_cut_bad  = (frame_end && cut_r && !sent_good) || (o_skip && i_cut);
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -336,6 +355,10 @@ module bnt_tx_gmii
   a_end_closes_frame :
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n)
     i_tx_rst_n && o_end && !o_skip |=> state_r == ST_GAP);
+  a_underrun_only_cut :
+  assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n) o_underrun |-> cut_r);
+  a_one_cut_verdict :
+  assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n) !(o_cut_good && o_cut_bad));
   a_gap_after_frame :
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n)
     o_tx_en && (state_r == ST_GAP) |=> !o_tx_en);

@@ -7,6 +7,7 @@ module bnt_tx_mac
     input  logic            i_clk,
     input  logic            i_rst_n,
     input  mac_word_t       i_word,
+    input  logic            i_word_cut,    // with a sof word: a cut-through copy
     input  logic            i_word_valid,
     output logic            o_word_ready,
     input  logic            i_enable,
@@ -19,6 +20,8 @@ module bnt_tx_mac
     output logic            o_frame,       // strobe per frame sent or dropped by rule (TX_FRAMES)
     output logic            o_tail_drop,   // strobe per frame lost to the crossing (TX_TAIL_DROP)
     input  logic            i_drop_busy,   // another TX_TAIL_DROP strobe in this cycle
+    output logic            o_cut_done,    // core pulse per cut-through copy taken, in order
+    output logic            o_cut_bad,     // with o_cut_done: the copy did not leave good
     output logic            o_active,
     input  logic            i_path_busy,   // a copy taken for this port is still on its way
     output logic            o_flush,       // the core drops the copies of this port
@@ -30,6 +33,7 @@ module bnt_tx_mac
 );
 
   localparam int MAC_WORD_W = $bits(mac_word_t);
+  localparam int CROSS_W = MAC_WORD_W + 1;  // word and its cut-through mark
   localparam int LEVEL_W = FIFO_DEPTH_LOG2 + 1;
   localparam int CTRL_W = 3;
   localparam int FRAMES_W = FIFO_DEPTH_LOG2 + 2;
@@ -54,6 +58,8 @@ module bnt_tx_mac
   logic      underrun_active;
   logic      bad_active;
   logic      end_active;
+  logic      cut_good_active;
+  logic      cut_bad_active;
   logic      end_pulse;
   logic      frame_open_r;  // a frame is in the crossing without its eof
   logic      cut_r;  // dropping the rest of a frame
@@ -62,10 +68,13 @@ module bnt_tx_mac
   logic      write;
   logic      take;
   mac_word_t wr_word;
+  logic      wr_cut;
   logic      skid_valid_r;  // a written word waits for room in the crossing
   mac_word_t skid_word_r;
+  logic      skid_cut_r;
   logic      fifo_valid;
   mac_word_t fifo_word;
+  logic      fifo_cut;
 
   // Words enter the crossing only while every event crossing is up, so that each frame
   // written gives exactly one start or skip event.
@@ -79,6 +88,7 @@ module bnt_tx_mac
   assign closing = frame_open_r && o_active && (!i_enable || close_r);
   assign write = closing || (wr_open && !(cut_r && !i_word.sof));
   assign wr_word = closing ? CLOSE_WORD : i_word;
+  assign wr_cut = !closing && i_word_cut;
 
   // The ready comes from flops alone: a word is taken whenever the skid entry is free
   // and is decided at once, to be written or dropped. A word that the crossing cannot
@@ -88,6 +98,7 @@ module bnt_tx_mac
   assign take = i_word_valid && o_word_ready;
   assign fifo_valid = (skid_valid_r && o_active) || (take && write);
   assign fifo_word = skid_valid_r ? skid_word_r : wr_word;
+  assign fifo_cut = skid_valid_r ? skid_cut_r : wr_cut;
 
   // SKID ENTRY
   // The entry is lost with the crossing, like the words already in it, and enters the
@@ -105,6 +116,7 @@ module bnt_tx_mac
   always_ff @(posedge i_clk) begin
     if (!skid_valid_r) begin
       skid_word_r <= wr_word;
+      skid_cut_r  <= wr_cut;
     end
   end
 
@@ -133,7 +145,7 @@ module bnt_tx_mac
   end
 
   assign o_active = wr_active && start_active && skip_active && underrun_active && bad_active
-      && end_active;
+      && end_active && cut_good_active && cut_bad_active;
   assign o_open = wr_open;
 
   // FLUSH
@@ -192,37 +204,75 @@ module bnt_tx_mac
   end
 
   // ---------------------------------------------------------------------------
+  // CUT-THROUGH VERDICTS
+  // ---------------------------------------------------------------------------
+  // Each cut-through copy taken here gets one verdict, in the order of the copies. The
+  // sender gives it once the last FCS byte is out. A copy dropped here, or lost with the
+  // crossing, is bad at once, but its verdict waits behind those of older copies still
+  // in the crossing.
+  localparam int CUT_W = 2;
+
+  logic             cut_good_pulse;
+  logic             cut_bad_pulse;
+  logic             cut_pulse;
+  logic             cut_owed_out;
+  logic [CUT_W-1:0] cut_open_r;  // in the crossing, no verdict yet
+  logic [CUT_W-1:0] cut_owed_r;  // dropped or lost, bad verdict not given yet
+  logic [CUT_W-1:0] cut_open_left;
+
+  assign cut_pulse     = (cut_good_pulse || cut_bad_pulse) && (cut_open_r != '0);
+  assign cut_owed_out  = !cut_pulse && (cut_owed_r != '0) && (cut_open_r == '0);
+  assign cut_open_left = cut_open_r - CUT_W'(cut_pulse);
+  assign o_cut_done    = cut_pulse || cut_owed_out;
+  assign o_cut_bad     = !(cut_pulse && cut_good_pulse);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_open_r <= '0;
+      cut_owed_r <= '0;
+    end else begin
+      cut_open_r <= o_active ? cut_open_left + CUT_W'(sof_write && i_word_cut) : '0;
+      cut_owed_r <= cut_owed_r + (o_active ? '0 : cut_open_left) + CUT_W'(sof_drop && i_word_cut)
+          - CUT_W'(cut_owed_out);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // CROSSING
   // ---------------------------------------------------------------------------
-  logic                    rd_valid;
-  logic                    rd_ready;
-  logic   [MAC_WORD_W-1:0] rd_data;
-  logic                    rd_active;
-  logic   [   LEVEL_W-1:0] rd_level;
-  logic                    tx_start;
-  logic                    tx_skip;
-  logic                    tx_underrun;
-  logic                    tx_bad;
-  logic                    tx_enable;
-  speed_e                  tx_speed;
-  logic   [    CTRL_W-1:0] tx_ctrl;
-  logic                    start_src_active;
-  logic                    skip_src_active;
-  logic                    underrun_src_active;
-  logic                    bad_src_active;
-  logic                    tx_end;
-  logic                    end_src_active;
-  logic                    tx_active;
+  logic                 rd_valid;
+  logic                 rd_ready;
+  logic   [CROSS_W-1:0] rd_data;
+  logic                 rd_active;
+  logic   [LEVEL_W-1:0] rd_level;
+  logic                 tx_start;
+  logic                 tx_skip;
+  logic                 tx_underrun;
+  logic                 tx_bad;
+  logic                 tx_enable;
+  speed_e               tx_speed;
+  logic   [ CTRL_W-1:0] tx_ctrl;
+  logic                 start_src_active;
+  logic                 skip_src_active;
+  logic                 underrun_src_active;
+  logic                 bad_src_active;
+  logic                 tx_end;
+  logic                 end_src_active;
+  logic                 tx_cut_good;
+  logic                 cut_good_src_active;
+  logic                 tx_cut_bad;
+  logic                 cut_bad_src_active;
+  logic                 tx_active;
 
   bnt_cdc_fifo #(
-      .WIDTH     (MAC_WORD_W),
+      .WIDTH     (CROSS_W),
       .DEPTH_LOG2(FIFO_DEPTH_LOG2)
   ) u_fifo (
       .i_wr_clk   (i_clk),
       .i_wr_rst_n (i_rst_n),
       .i_wr_valid (fifo_valid),
       .o_wr_ready (wr_ready),
-      .i_wr_data  (fifo_word),
+      .i_wr_data  ({fifo_cut, fifo_word}),
       .o_wr_active(wr_active),
       .i_rd_clk   (i_tx_clk),
       .i_rd_rst_n (i_tx_rst_n),
@@ -301,12 +351,34 @@ module bnt_tx_mac
       .o_dst_active(end_active)
   );
 
+  bnt_sync_pulse u_sync_cut_good (
+      .i_src_clk   (i_tx_clk),
+      .i_src_rst_n (i_tx_rst_n),
+      .i_src_pulse (tx_cut_good),
+      .o_src_active(cut_good_src_active),
+      .i_dst_clk   (i_clk),
+      .i_dst_rst_n (i_rst_n),
+      .o_dst_pulse (cut_good_pulse),
+      .o_dst_active(cut_good_active)
+  );
+
+  bnt_sync_pulse u_sync_cut_bad (
+      .i_src_clk   (i_tx_clk),
+      .i_src_rst_n (i_tx_rst_n),
+      .i_src_pulse (tx_cut_bad),
+      .o_src_active(cut_bad_src_active),
+      .i_dst_clk   (i_clk),
+      .i_dst_rst_n (i_rst_n),
+      .o_dst_pulse (cut_bad_pulse),
+      .o_dst_active(cut_bad_active)
+  );
+
   // ---------------------------------------------------------------------------
   // TRANSMIT SIDE
   // ---------------------------------------------------------------------------
-  // The sender runs only while all six crossings are up, so no frame event is lost.
+  // The sender runs only while all eight crossings are up, so no frame event is lost.
   assign tx_active = rd_active && start_src_active && skip_src_active && underrun_src_active
-      && bad_src_active && end_src_active;
+      && bad_src_active && end_src_active && cut_good_src_active && cut_bad_src_active;
 
   bnt_tx_gmii #(
       .LEVEL_W(LEVEL_W)
@@ -316,7 +388,8 @@ module bnt_tx_mac
       .i_active    (tx_active),
       .i_enable    (tx_enable),
       .i_speed     (tx_speed),
-      .i_word      (mac_word_t'(rd_data)),
+      .i_word      (mac_word_t'(rd_data[MAC_WORD_W-1:0])),
+      .i_cut       (rd_data[CROSS_W-1]),
       .i_word_valid(rd_valid),
       .o_word_ready(rd_ready),
       .i_level     (rd_level),
@@ -327,7 +400,9 @@ module bnt_tx_mac
       .o_skip      (tx_skip),
       .o_underrun  (tx_underrun),
       .o_bad       (tx_bad),
-      .o_end       (tx_end)
+      .o_end       (tx_end),
+      .o_cut_good  (tx_cut_good),
+      .o_cut_bad   (tx_cut_bad)
   );
 
   // ---------------------------------------------------------------------------
@@ -387,6 +462,16 @@ module bnt_tx_mac
   a_disable_closes_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && disabled_open_r && o_active |-> write && (wr_word == CLOSE_WORD));
+  a_cut_open_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sof_write && i_word_cut |-> cut_open_left != '1);
+  a_cut_owed_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    {1'b0, cut_owed_r} + (o_active ? '0 : {1'b0, cut_open_left})
+    + (CUT_W + 1)'(sof_drop && i_word_cut) <= (CUT_W + 1)'(2 ** CUT_W - 1));
+  a_cut_pulse_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cut_good_pulse || cut_bad_pulse |-> cut_open_r != '0);
   a_tx_en_needs_crossing :
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n) !tx_active |=> !o_tx_en);
 `endif

@@ -12,6 +12,7 @@ module bnt_tx_path
     output logic                       o_word_ready,
     input  tx_desc_t                   i_desc,          // with the sof word
     output mac_word_t                  o_word,
+    output logic                       o_word_cut,      // the frame of o_word is cut-through
     output logic                       o_word_valid,
     input  logic                       i_word_ready,
     output m_tuser_t                   o_tuser,         // for egress C, stable for the whole frame
@@ -19,6 +20,8 @@ module bnt_tx_path
     input  logic                       i_start_skip,    // MAC dropped a frame before its start
     input  logic                       i_mac_open,      // a frame started now reaches the sender
     input  logic                       i_mac_active,    // MAC crossing up
+    input  logic                       i_mac_cut_done,  // MAC verdict on a cut-through copy
+    input  logic                       i_mac_cut_bad,
     input  speed_e                     i_speed,
     input  logic           [     31:0] i_tx_latency,
     input  tstamp_t                    i_now,
@@ -32,8 +35,11 @@ module bnt_tx_path
     output logic [PTP_CTX_ENTRIES-1:0] o_ctx_lost,      // entry of a copy let go without a report
     output logic                       o_cut_end,       // a cut-through copy left the path
     output logic                       o_cut_end_bad,
+    output logic                       o_cut_end_open,  // its MAC verdict is still to come
     output logic           [MAC_W-1:0] o_cut_end_sa,
     output logic           [SEQ_W-1:0] o_cut_end_seq,
+    output logic                       o_cut_tail,      // MAC verdict of the oldest open copy
+    output logic                       o_cut_tail_bad,
     output logic                       o_tx_frame,      // strobe per copy sent (TX_FRAMES)
     output logic                       o_tx_bad,        // strobe per copy sent bad (TX_BAD)
     output logic                       o_busy           // a word of a copy is in the path
@@ -228,17 +234,38 @@ module bnt_tx_path
   // CUT-THROUGH END AND COUNTERS
   // ---------------------------------------------------------------------------
   // A cut-through copy is never edited, so its key is read from the words as they leave.
-  logic [      1:0] out_index_r;  // word index within the frame, saturating at 3
-  logic [      1:0] word_index;
-  logic [MAC_W-1:0] sa_r;
-  logic [SEQ_W-1:0] seq_r;
-  logic             vlan_r;
-  logic             cut_end_r;
-  logic             cut_end_bad_r;
-  logic             tx_frame_r;
-  logic             tx_bad_r;
+  // Its end is reported when its last word leaves, bad if that word is bad or if the MAC
+  // has already cut or dropped the copy. Otherwise the report stays open, and the MAC's
+  // verdict follows as a tail report once the last FCS byte is out or the copy is lost.
+  // Verdicts come in the order of the copies, and a copy's eof always leaves before its
+  // good verdict, so a verdict with no open report belongs to the copy still passing.
+  localparam int TAIL_W = 2;
 
-  assign word_index = o_word.sof ? 2'd0 : out_index_r;
+  logic [       1:0] out_index_r;  // word index within the frame, saturating at 3
+  logic [       1:0] word_index;
+  logic [ MAC_W-1:0] sa_r;
+  logic [ SEQ_W-1:0] seq_r;
+  logic              vlan_r;
+  logic              cut_eof;
+  logic              verdict_tail;
+  logic              verdict_early;
+  logic              early_bad_r;  // verdict of the passing copy came before its eof
+  logic              end_closed;
+  logic [TAIL_W-1:0] tail_open_r;  // reports open, verdict still to come
+  logic              cut_end_r;
+  logic              cut_end_bad_r;
+  logic              cut_end_open_r;
+  logic              cut_tail_r;
+  logic              cut_tail_bad_r;
+  logic              tx_frame_r;
+  logic              tx_bad_r;
+
+  assign word_index    = o_word.sof ? 2'd0 : out_index_r;
+  assign o_word_cut    = out_desc.cut;
+  assign cut_eof       = out_fire && o_word.eof && out_desc.cut;
+  assign verdict_tail  = i_mac_cut_done && (tail_open_r != '0);
+  assign verdict_early = i_mac_cut_done && (tail_open_r == '0);
+  assign end_closed    = early_bad_r || verdict_early;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -251,10 +278,31 @@ module bnt_tx_path
       if (out_fire && (word_index != 2'd3)) begin
         out_index_r <= word_index + 2'd1;
       end
-      cut_end_r     <= out_fire && o_word.eof && out_desc.cut;
-      cut_end_bad_r <= o_word.bad;
+      cut_end_r     <= cut_eof;
+      cut_end_bad_r <= o_word.bad || end_closed;
       tx_frame_r    <= out_fire && o_word.eof;
       tx_bad_r      <= out_fire && o_word.eof && o_word.bad;
+    end
+  end
+
+  // verdicts
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      early_bad_r    <= 1'b0;
+      tail_open_r    <= '0;
+      cut_end_open_r <= 1'b0;
+      cut_tail_r     <= 1'b0;
+      cut_tail_bad_r <= 1'b0;
+    end else begin
+      if (cut_eof) begin
+        early_bad_r <= 1'b0;
+      end else if (verdict_early) begin
+        early_bad_r <= 1'b1;
+      end
+      tail_open_r    <= tail_open_r + TAIL_W'(cut_eof && !end_closed) - TAIL_W'(verdict_tail);
+      cut_end_open_r <= !end_closed;
+      cut_tail_r     <= verdict_tail;
+      cut_tail_bad_r <= i_mac_cut_bad;
     end
   end
 
@@ -277,12 +325,15 @@ module bnt_tx_path
     end
   end
 
-  assign o_cut_end     = cut_end_r;
-  assign o_cut_end_bad = cut_end_bad_r;
-  assign o_cut_end_sa  = sa_r;
-  assign o_cut_end_seq = seq_r;
-  assign o_tx_frame    = tx_frame_r;
-  assign o_tx_bad      = tx_bad_r;
+  assign o_cut_end      = cut_end_r;
+  assign o_cut_end_bad  = cut_end_bad_r;
+  assign o_cut_end_open = cut_end_open_r;
+  assign o_cut_end_sa   = sa_r;
+  assign o_cut_end_seq  = seq_r;
+  assign o_cut_tail     = cut_tail_r;
+  assign o_cut_tail_bad = cut_tail_bad_r;
+  assign o_tx_frame     = tx_frame_r;
+  assign o_tx_bad       = tx_bad_r;
 
   // ---------------------------------------------------------------------------
   // EGRESS TIME
@@ -416,6 +467,29 @@ module bnt_tx_path
   ));
   a_cut_end_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cut_end |=> !o_cut_end);
+  // Every verdict belongs to a cut-through copy that has left for the MAC, and only
+  // a copy whose eof has left can be good.
+  logic [TAIL_W:0] verdict_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      verdict_owed_r <= '0;
+    end else begin
+      verdict_owed_r <= verdict_owed_r + (TAIL_W + 1)'(out_fire && o_word.sof && out_desc.cut)
+          - (TAIL_W + 1)'(i_mac_cut_done);
+    end
+  end
+
+  a_verdict_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mac_cut_done |-> verdict_owed_r != '0);
+  a_early_verdict_bad :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) verdict_early |-> i_mac_cut_bad);
+  a_one_early_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) verdict_early |-> !early_bad_r);
+  a_tail_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cut_eof && !end_closed |-> tail_open_r != '1);
   a_bad_only_on_eof :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_word_valid && o_word.bad |-> o_word.eof);

@@ -19,7 +19,7 @@
 #   requests in flight, and its flush busy flag is free.
 # - The clock holds one parked Sync at a time and gives back the work item it
 #   took, whole or with every copy cleared.
-# - No cut-through end is reported for C. Every other input is free.
+# - No cut-through end or tail report comes for C. Every other input is free.
 #
 # The property is checked at the reservation, so a marked frame is never
 # reserved for A or B, and so never enqueued there.

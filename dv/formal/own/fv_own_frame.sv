@@ -23,10 +23,12 @@ module fv_own_frame
     input logic i_rsv_ok,
     input logic [NUM_EGRESS-1:0] i_cut_end,
     input logic [NUM_EGRESS-1:0] i_cut_end_bad,
+    input logic [NUM_EGRESS-1:0] i_cut_end_open,
     input logic [NUM_EGRESS-1:0][MAC_W-1:0] i_cut_end_sa,
     input logic [NUM_EGRESS-1:0][SEQ_W-1:0] i_cut_end_seq,
+    input logic [NUM_EGRESS-1:0] i_cut_tail,
+    input logic [NUM_EGRESS-1:0] i_cut_tail_bad,
     input logic [NUM_RING-1:0] i_tx_flush,
-    input logic [NUM_RING-1:0] i_underrun,
     input logic [NUM_INGRESS-1:0] i_ctx_avail,
     input ptp_ctx_t [NUM_INGRESS-1:0] i_ctx_next,
     input logic [PROXY_INDEX_W-1:0] i_proxy_index,
@@ -113,10 +115,12 @@ module fv_own_frame
       .o_release_handle(release_handle),
       .i_cut_end       (i_cut_end),
       .i_cut_end_bad   (i_cut_end_bad),
+      .i_cut_end_open  (i_cut_end_open),
       .i_cut_end_sa    (i_cut_end_sa),
       .i_cut_end_seq   (i_cut_end_seq),
+      .i_cut_tail      (i_cut_tail),
+      .i_cut_tail_bad  (i_cut_tail_bad),
       .i_tx_flush      (i_tx_flush),
-      .i_underrun      (i_underrun),
       .i_ctx_avail     (i_ctx_avail),
       .i_ctx_next      (i_ctx_next),
       .o_ctx_bind_valid(ctx_bind_valid),
@@ -304,6 +308,7 @@ module fv_own_frame
   always_comb begin
     if (rst_n) begin
       assume (!i_cut_end[PORT_C]);
+      assume (!i_cut_tail[PORT_C]);
       if (i_dup_rsp_valid) begin
         assume (pend_r != '0);
       end
