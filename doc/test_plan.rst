@@ -1703,6 +1703,26 @@ Node
        its copies, TX_BAD must stay 0, and B and C must deliver every frame
        once. Short resets must drop queued copies and cut frames in their
        preamble at least once each
+   * - ``cut_disable_clear``
+     - tb_node
+     - a broadcast frame of 400 to 799 bytes cut through from B to the idle
+       A, with A disabled through PORT_CTRL at a byte of the copy drawn from
+       byte 32 to 9 byte times before its end and enabled again 30 core
+       cycles later. The copy must leave A bad and count TX_BAD once. 800
+       core cycles later a frame of 60 to 159 bytes with the same SA and
+       sequence number comes into B and must leave A exactly once, good,
+       with no DUP_FWD_DISCARD (the bad copy cleared its forwarded bit).
+       40 rounds on A and 10 mirrored from A to B
+   * - ``cut_tx_reset_tail``
+     - tb_node
+     - a transmit reset of two edges, the first 3 to 50 byte times before
+       the last FCS byte of a 200 to 399-byte broadcast copy cut through from
+       B to the idle A, one round per byte time at 1 Gb/s, and eight rounds
+       each from A to B at 1 Gb/s and from B to A at 100 Mb/s. The copy must
+       be cut on the wire, and a second frame of the same key 800 core cycles
+       later must leave the reset port good exactly once. Over each round
+       TX_FRAMES and TX_TAIL_DROP of that port must each rise by 1, with no
+       DUP_FWD_DISCARD
    * - ``ingress_ts_1000``, ``ingress_ts_100``, ``ingress_ts_10``
      - tb_node
      - mean, spread and range of the ``m_tuser`` ingress time error per

@@ -103,6 +103,8 @@ package tb_tests_pkg;
   `include "test_held_link_drop_sync.svh"
   `include "test_tx_reset_one_edge.svh"
   `include "test_tx_reset_short_burst.svh"
+  `include "test_cut_disable_clear.svh"
+  `include "test_cut_tx_reset_tail.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -537,6 +539,14 @@ package tb_tests_pkg;
       end
       "tx_reset_short_burst": begin
         test_tx_reset_short_burst test = new();
+        return test;
+      end
+      "cut_disable_clear": begin
+        test_cut_disable_clear test = new();
+        return test;
+      end
+      "cut_tx_reset_tail": begin
+        test_cut_tx_reset_tail test = new();
         return test;
       end
       default: return null;
