@@ -60,17 +60,16 @@ module bnt_fwd_hold
   // A copy that left bad clears its bit. The slot's copy does so from its bad end
   // report or when it is let go, and a copy past its slot from a bad verdict of
   // the MAC. Each waits for the port's clear register, the slot's copy first.
-  logic [NUM_RING-1:0]            clear_valid_r;
+  logic [NUM_RING-1:0] clear_valid_r;
   logic [NUM_RING-1:0][MAC_W-1:0] clear_sa_r;
   logic [NUM_RING-1:0][SEQ_W-1:0] clear_seq_r;
-  logic                           clear_index;
-  logic [NUM_RING-1:0]            cut_kill_r;  // slot's copy left bad, its clear not queued yet
-  logic [NUM_RING-1:0]            tail_kill_r;  // copy past its slot left bad, clear not queued
-  logic [NUM_RING-1:0][KEY_W-1:0] tail_kill_key_r;
-  logic [NUM_RING-1:0]            cut_done;  // end report of the slot's copy
-  logic [NUM_RING-1:0]            kill_take;
-  logic [NUM_RING-1:0]            tail_take;
+  logic clear_index;
+  logic [NUM_RING-1:0] cut_kill_r;  // slot's copy left bad, its clear not queued yet
+  logic [NUM_RING-1:0] cut_done;  // end report of the slot's copy
+  logic [NUM_RING-1:0] kill_take;
+  logic [NUM_RING-1:0] tail_take;
   logic [NUM_RING-1:0][KEY_W-1:0] cut_key_r;
+  logic [NUM_RING-1:0][TAIL_DEPTH-1:0][KEY_W-1:0] tail_key_r;  // keys past their slot
 
   assign clear_index   = !clear_valid_r[0];
   assign o_clear_valid = (|clear_valid_r);
@@ -80,7 +79,6 @@ module bnt_fwd_hold
 
   for (genvar p = 0; p < NUM_RING; p++) begin : g_clear
     assign kill_take[p] = cut_kill_r[p] && !clear_valid_r[p];
-    assign tail_take[p] = tail_kill_r[p] && !clear_valid_r[p] && !cut_kill_r[p];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -96,7 +94,7 @@ module bnt_fwd_hold
       if (kill_take[p]) begin
         {clear_sa_r[p], clear_seq_r[p]} <= cut_key_r[p];
       end else if (tail_take[p]) begin
-        {clear_sa_r[p], clear_seq_r[p]} <= tail_kill_key_r[p];
+        {clear_sa_r[p], clear_seq_r[p]} <= tail_key_r[p][0];
       end
     end
   end
@@ -106,60 +104,75 @@ module bnt_fwd_hold
   // ---------------------------------------------------------------------------
   // A good end report frees the slot at once, so the next copy can be cut through
   // while the MAC still sends this one. Its key waits here, in report order, for
-  // the verdict. A report that the slot did not take (a bad end, or a copy that a
-  // flush forgot) still owes its verdict and keeps an entry that clears nothing.
-  logic [NUM_RING-1:0][TAIL_DEPTH-1:0]            tail_own_r;  // a bad verdict clears the key
-  logic [NUM_RING-1:0][TAIL_DEPTH-1:0][KEY_W-1:0] tail_key_r;
-  logic [NUM_RING-1:0][    TAIL_W-1:0]            tail_count_r;
-  logic [NUM_RING-1:0]                            tail_push;
-  logic [NUM_RING-1:0]                            tail_push_own;
-  logic [NUM_RING-1:0][    TAIL_W-1:0]            tail_slot;  // place of a push after the pop
+  // the verdict, and a bad one leaves only once its clear is queued. A report that
+  // the slot did not take (a bad end, or a copy that a flush forgot) still owes
+  // its verdict and keeps an entry that clears nothing.
+  logic [NUM_RING-1:0][TAIL_DEPTH-1:0] tail_own_r;  // a bad verdict clears the key
+  logic [NUM_RING-1:0][TAIL_DEPTH-1:0] tail_known_r;  // verdict come
+  logic [NUM_RING-1:0][TAIL_DEPTH-1:0] tail_bad_r;
+  logic [NUM_RING-1:0][    TAIL_W-1:0] tail_count_r;
+  logic [NUM_RING-1:0][TAIL_DEPTH-1:0] tail_known;
+  logic [NUM_RING-1:0][TAIL_DEPTH-1:0] tail_bad;
+  logic [NUM_RING-1:0]                 tail_marked;  // the verdict found its entry
+  logic [NUM_RING-1:0]                 tail_head_kill;
+  logic [NUM_RING-1:0]                 tail_pop;
+  logic [NUM_RING-1:0]                 tail_push;
+  logic [NUM_RING-1:0]                 tail_push_own;
+  logic [NUM_RING-1:0][    TAIL_W-1:0] tail_slot;  // place of a push after the pop
+
+  // The oldest entry without a verdict takes it.
+  always_comb begin
+    tail_known  = tail_known_r;
+    tail_bad    = tail_bad_r;
+    tail_marked = '0;
+    for (int p = 0; p < NUM_RING; p++) begin
+      for (int k = 0; k < TAIL_DEPTH; k++) begin
+        if (i_cut_tail[p] && !tail_marked[p] && (TAIL_W'(k) < tail_count_r[p])
+            && !tail_known_r[p][k]) begin
+          tail_known[p][k] = 1'b1;
+          tail_bad[p][k]   = i_cut_tail_bad[p];
+          tail_marked[p]   = 1'b1;
+        end
+      end
+    end
+  end
 
   for (genvar p = 0; p < NUM_RING; p++) begin : g_tail
-    assign tail_push[p]     = i_cut_end[p] && i_cut_end_open[p];
+    assign tail_head_kill[p] = (tail_count_r[p] != '0) && tail_known_r[p][0] && tail_bad_r[p][0]
+        && tail_own_r[p][0];
+    assign tail_take[p] = tail_head_kill[p] && !clear_valid_r[p] && !cut_kill_r[p];
+    assign tail_pop[p] = (tail_count_r[p] != '0) && tail_known_r[p][0]
+        && (!tail_head_kill[p] || tail_take[p]);
+    assign tail_push[p] = i_cut_end[p] && i_cut_end_open[p];
     assign tail_push_own[p] = cut_done[p] && !i_cut_end_bad[p] && !i_dup_flush;
-    assign tail_slot[p]     = tail_count_r[p] - TAIL_W'(i_cut_tail[p]);
+    assign tail_slot[p] = tail_count_r[p] - TAIL_W'(tail_pop[p]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         tail_count_r[p] <= '0;
         tail_own_r[p]   <= '0;
-        tail_kill_r[p]  <= 1'b0;
+        tail_known_r[p] <= '0;
       end else begin
         tail_count_r[p] <= tail_slot[p] + TAIL_W'(tail_push[p]);
-
-        if (i_cut_tail[p]) begin
-          for (int k = 0; k < TAIL_DEPTH - 1; k++) begin
-            tail_own_r[p][k] <= tail_own_r[p][k+1];
-          end
-          tail_own_r[p][TAIL_DEPTH-1] <= 1'b0;
-        end
+        tail_own_r[p]   <= tail_pop[p] ? (tail_own_r[p] >> 1) : tail_own_r[p];
+        tail_known_r[p] <= tail_pop[p] ? (tail_known[p] >> 1) : tail_known[p];
         if (tail_push[p]) begin
-          tail_own_r[p][tail_slot[p][TAIL_IDX_W-1:0]] <= tail_push_own[p];
+          tail_own_r[p][tail_slot[p][TAIL_IDX_W-1:0]]   <= tail_push_own[p];
+          tail_known_r[p][tail_slot[p][TAIL_IDX_W-1:0]] <= 1'b0;
         end
         // A flush forgets the bits, so no open report clears one any more.
         if (i_dup_flush) begin
           tail_own_r[p] <= '0;
         end
-
-        if (i_dup_flush) begin
-          tail_kill_r[p] <= 1'b0;
-        end else if (i_cut_tail[p] && i_cut_tail_bad[p] && tail_own_r[p][0]) begin
-          tail_kill_r[p] <= 1'b1;
-        end else if (tail_take[p]) begin
-          tail_kill_r[p] <= 1'b0;
-        end
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_cut_tail[p]) begin
+      tail_bad_r[p] <= tail_pop[p] ? (tail_bad[p] >> 1) : tail_bad[p];
+      if (tail_pop[p]) begin
         for (int k = 0; k < TAIL_DEPTH - 1; k++) begin
           tail_key_r[p][k] <= tail_key_r[p][k+1];
         end
-      end
-      if (i_cut_tail[p] && i_cut_tail_bad[p] && tail_own_r[p][0]) begin
-        tail_kill_key_r[p] <= tail_key_r[p][0];
       end
       if (tail_push[p]) begin
         tail_key_r[p][tail_slot[p][TAIL_IDX_W-1:0]] <= cut_key_r[p];
@@ -213,8 +226,8 @@ module bnt_fwd_hold
 
   always_comb begin
     for (int p = 0; p < NUM_RING; p++) begin
-      tail_match[p]      = tail_kill_r[p] && (tail_kill_key_r[p] == i_key);
-      tail_match_held[p] = tail_kill_r[p] && (tail_kill_key_r[p] == hold_key_r[p]);
+      tail_match[p]      = 1'b0;
+      tail_match_held[p] = 1'b0;
       for (int k = 0; k < TAIL_DEPTH; k++) begin
         if ((TAIL_W'(k) < tail_count_r[p]) && tail_own_r[p][k]) begin
           tail_match[p]      = tail_match[p] || (tail_key_r[p][k] == i_key);
@@ -451,13 +464,10 @@ module bnt_fwd_hold
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_cut_end[p] && !i_cut_end_bad[p] |-> i_cut_end_open[p]);
     a_tail_owed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut_tail[p] |-> (tail_count_r[p] != '0));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut_tail[p] |-> tail_marked[p]);
     a_tail_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         tail_push[p] |-> (tail_slot[p] != TAIL_W'(TAIL_DEPTH)));
-    a_tail_kill_taken :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_cut_tail[p] && i_cut_tail_bad[p] && tail_own_r[p][0] |-> !tail_kill_r[p]);
   end
 `endif
 

@@ -206,34 +206,72 @@ module bnt_tx_mac
   // ---------------------------------------------------------------------------
   // CUT-THROUGH VERDICTS
   // ---------------------------------------------------------------------------
-  // Each cut-through copy taken here gets one verdict, in the order of the copies. The
-  // sender gives it once the last FCS byte is out. A copy dropped here, or lost with the
-  // crossing, is bad at once, but its verdict waits behind those of older copies still
-  // in the crossing.
-  localparam int CUT_W = 2;
+  // Each cut-through copy taken here gets one verdict, in the order of the copies. A copy
+  // dropped here is bad at once. One written into the crossing waits for the sender,
+  // which gives its verdict once the last FCS byte is out, or is bad once the crossing
+  // goes down. A verdict leaves only from the oldest copy, so a copy dropped behind one
+  // still in the crossing never overtakes it. A sender pulse that comes after the
+  // crossing went down finds every copy decided and is dropped.
+  localparam int CUT_DEPTH = 4;
+  localparam int CUT_W = $clog2(CUT_DEPTH + 1);
+  localparam int CUT_IDX_W = $clog2(CUT_DEPTH);
 
-  logic             cut_good_pulse;
-  logic             cut_bad_pulse;
-  logic             cut_pulse;
-  logic             cut_owed_out;
-  logic [CUT_W-1:0] cut_open_r;  // in the crossing, no verdict yet
-  logic [CUT_W-1:0] cut_owed_r;  // dropped or lost, bad verdict not given yet
-  logic [CUT_W-1:0] cut_open_left;
+  logic                 cut_good_pulse;
+  logic                 cut_bad_pulse;
+  logic [CUT_DEPTH-1:0] cut_known_r;  // verdict decided
+  logic [CUT_DEPTH-1:0] cut_bad_r;
+  logic [    CUT_W-1:0] cut_count_r;
+  logic [CUT_DEPTH-1:0] cut_known;
+  logic [CUT_DEPTH-1:0] cut_bad;
+  logic                 cut_pop;
+  logic                 cut_push;
+  logic [    CUT_W-1:0] cut_slot;  // place of a push after the pop
+  logic                 cut_waiting;  // a copy in the crossing still waits for the sender
 
-  assign cut_pulse     = (cut_good_pulse || cut_bad_pulse) && (cut_open_r != '0);
-  assign cut_owed_out  = !cut_pulse && (cut_owed_r != '0) && (cut_open_r == '0);
-  assign cut_open_left = cut_open_r - CUT_W'(cut_pulse);
-  assign o_cut_done    = cut_pulse || cut_owed_out;
-  assign o_cut_bad     = !(cut_pulse && cut_good_pulse);
+  assign cut_pop = (cut_count_r != '0) && cut_known_r[0];
+  assign cut_push = sof_take && i_word_cut;
+  assign cut_slot = cut_count_r - CUT_W'(cut_pop);
+
+  assign o_cut_done = cut_pop;
+  assign o_cut_bad = cut_bad_r[0];
+
+  // The oldest undecided copy takes the sender's pulse, and a crossing that went down
+  // decides every copy in it as lost.
+  always_comb begin
+    cut_known   = cut_known_r;
+    cut_bad     = cut_bad_r;
+    cut_waiting = 1'b0;
+    for (int k = 0; k < CUT_DEPTH; k++) begin
+      if ((CUT_W'(k) < cut_count_r) && !cut_known_r[k]) begin
+        if (!o_active) begin
+          cut_known[k] = 1'b1;
+          cut_bad[k]   = 1'b1;
+        end else if (!cut_waiting && (cut_good_pulse || cut_bad_pulse)) begin
+          cut_known[k] = 1'b1;
+          cut_bad[k]   = cut_bad_pulse;
+        end
+        cut_waiting = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cut_open_r <= '0;
-      cut_owed_r <= '0;
+      cut_count_r <= '0;
+      cut_known_r <= '0;
     end else begin
-      cut_open_r <= o_active ? cut_open_left + CUT_W'(sof_write && i_word_cut) : '0;
-      cut_owed_r <= cut_owed_r + (o_active ? '0 : cut_open_left) + CUT_W'(sof_drop && i_word_cut)
-          - CUT_W'(cut_owed_out);
+      cut_count_r <= cut_slot + CUT_W'(cut_push);
+      cut_known_r <= cut_pop ? (cut_known >> 1) : cut_known;
+      if (cut_push) begin
+        cut_known_r[cut_slot[CUT_IDX_W-1:0]] <= !(write && !closing);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cut_bad_r <= cut_pop ? (cut_bad >> 1) : cut_bad;
+    if (cut_push) begin
+      cut_bad_r[cut_slot[CUT_IDX_W-1:0]] <= 1'b1;
     end
   end
 
@@ -462,16 +500,12 @@ module bnt_tx_mac
   a_disable_closes_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && disabled_open_r && o_active |-> write && (wr_word == CLOSE_WORD));
-  a_cut_open_no_wrap :
+  a_cut_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sof_write && i_word_cut |-> cut_open_left != '1);
-  a_cut_owed_no_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    {1'b0, cut_owed_r} + (o_active ? '0 : {1'b0, cut_open_left})
-    + (CUT_W + 1)'(sof_drop && i_word_cut) <= (CUT_W + 1)'(2 ** CUT_W - 1));
+    cut_push |-> cut_slot != CUT_W'(CUT_DEPTH));
   a_cut_pulse_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cut_good_pulse || cut_bad_pulse |-> cut_open_r != '0);
+    o_active && (cut_good_pulse || cut_bad_pulse) |-> cut_waiting);
   a_tx_en_needs_crossing :
   assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n) !tx_active |=> !o_tx_en);
 `endif
