@@ -1359,6 +1359,13 @@ wait for its entry or for its egress time on either path. On MII the entry
 delay and the gaps between frames are ten times longer, so that the ring
 path drains now and then and a copy meets an entry that is not ready.
 
+About a third of the ring copies are cut-through. For each of them the
+testbench requires one end report when its last word leaves the path, in
+order, bad whenever it is closed, and one tail report for every open end,
+in order and after its end. The final verdict (a bad end or a bad tail)
+must be good exactly when the copy left the wire whole with a good FCS and
+no ``tx_er``, and no end may be open when the run ends.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 72
@@ -1385,6 +1392,12 @@ path drains now and then and a copy meets an entry that is not ready.
        giving in a flush with an empty bad last word, as the buffer reader
        does. Every copy must count once in TX_FRAMES or TX_TAIL_DROP, and no
        copy that the MAC takes in a flush may reach the wire
+   * - ``tx_path_cut_late``
+     - transmit resets aimed at cut-through copies from 60 byte times before
+       their last FCS byte to 4 after it, and the enable dropped at random
+       points of cut-through copies and in the cycle in which the MAC takes
+       the first word of one while an older one still owes its tail report.
+       The run fails if it never reaches either case
    * - ``tx_path_mii_disable``
      - MII, two-step, with the enable toggled and also dropped for one core
        cycle at random times, mostly while the patch holds a word back
@@ -2671,8 +2684,9 @@ leaving its egress port whole and in order.
        interlink and local copies
    * - egress ends and drops
      - node, ``cg_egress_event``, ``cg_adm_drop``
-     - good and bad cut-through end, underrun, tail drop and bad copy per
-       egress, admission drop per ingress including the generator
+     - good and bad cut-through end, good and bad verdict of the MAC after
+       an open end, underrun, tail drop and bad copy per egress, admission
+       drop per ingress including the generator
    * - duplicate outcome
      - node, ``cg_dup``, ``cg_lre``
      - test-and-set and test-and-clear, each hit and miss, and unique,

@@ -18,6 +18,8 @@ module bnt_node_cover
     input logic       [ NUM_EGRESS-1:0]        i_egress_idle,
     input logic       [ NUM_EGRESS-1:0]        i_cut_end,
     input logic       [ NUM_EGRESS-1:0]        i_cut_end_bad,
+    input logic       [ NUM_EGRESS-1:0]        i_cut_tail,
+    input logic       [ NUM_EGRESS-1:0]        i_cut_tail_bad,
     input logic       [   NUM_RING-1:0]        i_underrun,
     input logic       [ NUM_EGRESS-1:0]        i_tail_drop,
     input logic       [NUM_INGRESS-1:0]        i_adm_drop,
@@ -305,6 +307,8 @@ module bnt_node_cover
       bins underrun = {2};
       bins tail_drop = {3};
       bins tx_bad = {4};
+      bins tail_good = {5};
+      bins tail_bad = {6};
     }
   endgroup
 
@@ -328,6 +332,8 @@ module bnt_node_cover
         if (p < NUM_RING && i_underrun[p]) egress_event.sample(port_e'(p), 2);
         if (i_tail_drop[p]) egress_event.sample(port_e'(p), 3);
         if (i_ev.port[p].tx_bad) egress_event.sample(port_e'(p), 4);
+        if (i_cut_tail[p] && !i_cut_tail_bad[p]) egress_event.sample(port_e'(p), 5);
+        if (i_cut_tail[p] && i_cut_tail_bad[p]) egress_event.sample(port_e'(p), 6);
       end
       for (int p = 0; p < NUM_INGRESS; p++) begin
         if (i_adm_drop[p]) adm_drop.sample(port_e'(p));
@@ -556,6 +562,8 @@ bind bnt_node bnt_node_cover u_node_cover (
     .i_egress_idle  (egress_idle),
     .i_cut_end      (cut_end),
     .i_cut_end_bad  (cut_end_bad),
+    .i_cut_tail     (cut_tail),
+    .i_cut_tail_bad (cut_tail_bad),
     .i_underrun     (underrun),
     .i_tail_drop    (tail_drop),
     .i_adm_drop     (adm_drop),

@@ -15,6 +15,7 @@ module tb_tx_path;
   localparam longint TOD_START_NS = 64'd999_000_000;  // crosses a second early in the run
   localparam longint TOD_START_SEC = 64'd7;
   localparam real RING_TOLERANCE_NS = 1.7;
+  localparam int LATE_BYTES = 60;  // late part of a cut-through copy, up to its last FCS byte
 
   // ---------------------------------------------------------------------------
   // SETTINGS
@@ -25,6 +26,8 @@ module tb_tx_path;
   bit     short_disable;
   bit     pulse_disable;
   bit     tx_reset;
+  bit     cut_reset;
+  bit     cut_disable;
   bit     mii;
   int     tx_half_ps;
 
@@ -34,7 +37,9 @@ module tb_tx_path;
     toggle_enable = $test$plusargs("TOGGLE");
     short_disable = $test$plusargs("SHORT_DISABLE");
     pulse_disable = $test$plusargs("PULSE_DISABLE");
-    tx_reset      = $test$plusargs("TX_RESET");
+    cut_reset     = $test$plusargs("CUT_RESET");
+    cut_disable   = $test$plusargs("CUT_DISABLE");
+    tx_reset      = $test$plusargs("TX_RESET") || cut_reset;
     mii           = $test$plusargs("MII");
     tx_half_ps    = mii ? 20000 : 4000;
   end
@@ -106,7 +111,27 @@ module tb_tx_path;
     int           ready_delay;
   endclass
 
+  // A cut-through copy from its first word at the MAC to its verdict
+  class cut_copy_c;
+    int          id;
+    int          len;
+    logic [47:0] sa;
+    logic [15:0] seq;
+    longint      first_cycle;  // first word taken by the MAC
+    longint      last_cycle = -1;
+    longint      end_cycle = -1;
+    longint      tail_cycle = -1;
+    longint      wire_cycle = -1;  // preamble start, known once its id is on the wire
+    bit          end_bad;
+    bit          end_open;
+    bit          tail_bad;
+    bit          left_good;  // whole on the wire with a good FCS and no tx_er
+    bit          dropped_first;  // the MAC was closed at its first word
+    bit          behind_open;  // an older copy still owed its tail report then
+  endclass
+
   frame_c sent[NUM_PATHS][$];  // in the order given to the path
+  bit     cut_next = 1'b0;  // build the next ring frame as a cut-through copy
   ptp_ctx_t dropped_ctx[NUM_PATHS][$];  // context copies that never reached the wire
   egress_report_t reports[NUM_PATHS][$];
   int report_ids[NUM_PATHS][$];  // frame of each report
@@ -128,8 +153,10 @@ module tb_tx_path;
   // ---------------------------------------------------------------------------
   function automatic frame_c build(int path, int id);
     frame_c    frame = new();
+    bit        cut = (path == RING) && (cut_next || $urandom_range(0, 2) == 0);
     bit        vlan = $urandom_range(0, 3) == 0;
-    bit        has_tag = (path == RING) && ($urandom_range(0, 1) == 1);
+    bit        has_tag = (path == RING) && (cut || $urandom_range(0, 1) == 1);
+    bit        ctx_valid = $urandom_range(0, 9) < 7;
     int        etype_at;
     int        len;
     tag_op_e   tag_op;
@@ -138,6 +165,7 @@ module tb_tx_path;
     logic [3:0] msg_list[4] = '{PTP_SYNC, PTP_DELAY_REQ, PTP_PDELAY_RESP, PTP_SYNC};
     patch_op_e op;
 
+    if (path == RING) cut_next = 1'b0;
     frame.id  = id;
     etype_at  = 12 + (vlan ? 4 : 0) + (has_tag ? 6 : 0);
     frame.stored_offset = etype_at + 2;
@@ -155,11 +183,13 @@ module tb_tx_path;
     {frame.data[etype_at], frame.data[etype_at+1]} = ETYPE_PTP;
     frame.msg_type = msg_list[$urandom_range(0, 3)];
     frame.data[frame.stored_offset] = {4'h0, frame.msg_type};
+    // a two-step Sync with an entry is never cut through
+    if (two_step && ctx_valid && frame.msg_type == PTP_SYNC) cut = 1'b0;
 
-    // edit: the ring inserts or removes the tag, the interlink sends as stored
+    // edit: the ring inserts or removes the tag, the interlink and cut-through copies send as stored
     tag_at = vlan ? 16 : 12;
     tag_op = TAG_KEEP;
-    if (path == RING) begin
+    if (path == RING && !cut) begin
       if (has_tag && $urandom_range(0, 1)) tag_op = TAG_REMOVE;
       if (!has_tag && $urandom_range(0, 1)) tag_op = TAG_INSERT;
     end
@@ -183,6 +213,7 @@ module tb_tx_path;
     frame.desc             = '0;
     frame.desc.in_port     = PORT_B;
     frame.desc.cls         = CLASS_PTP_EVENT;
+    frame.desc.cut         = cut;
     frame.desc.len         = LEN_W'(len);
     frame.desc.edit.tag_op = tag_op;
     frame.desc.edit.tag_path = 4'h1;
@@ -190,7 +221,7 @@ module tb_tx_path;
     frame.desc.edit.vlan   = vlan;
     frame.desc.in_sec      = 16'($urandom);
     frame.desc.in_ns       = NS_W'($urandom_range(0, 999_999_999));
-    frame.desc.ctx_valid   = $urandom_range(0, 9) < 7;
+    frame.desc.ctx_valid   = ctx_valid;
     frame.desc.ctx         = ptp_ctx_t'(id);
     frame.bad              = (path == RING) && ($urandom_range(0, 9) == 0);
 
@@ -236,6 +267,7 @@ module tb_tx_path;
   int             in_id          [NUM_PATHS];  // frame of in_word
   logic           ring_enable = 1'b1;
   logic           pulse_low = 1'b0;
+  logic           cut_low = 1'b0;
   logic           port_enable;
   logic           ring_flush;
   logic           ring_frame;
@@ -408,6 +440,8 @@ module tb_tx_path;
   event   ring_dequeued;
   longint ring_first_word_at = 0;  // cycle the header reads of the copy end
   bit     ring_emptied[int];  // first word made empty by the flush
+  int     ring_short_at[int];  // word made empty by the flush, by frame
+  frame_c cut_frames[int];  // ring frames built as cut-through copies
   int     dequeue_drops = 0;
   int     flush_ends = 0;
 
@@ -415,6 +449,7 @@ module tb_tx_path;
     for (int id = 0; id < frames; id++) begin
       frame_c frame = build(path, id);
       int     words = (frame.data.size() + 7) / 8;
+      if (frame.desc.cut) cut_frames[id] = frame;
       // a context is reused only after its copy has left
       wait (!report_owed[path] || patch_ctx[path] != frame.desc.ctx);
       entry[path][frame.desc.ctx] = frame.patch;
@@ -451,6 +486,7 @@ module tb_tx_path;
           word.eof = 1'b1;
           word.bad = 1'b1;
           if (index == 0) ring_emptied[id] = 1'b1;
+          ring_short_at[id] = index;
           flush_ends++;
         end
         in_word[path]  <= word;
@@ -543,7 +579,7 @@ module tb_tx_path;
   // or not the MAC takes a word in it. Most of these fall while the patch holds a word.
   int pulse_disables = 0;
 
-  assign port_enable = ring_enable && !pulse_low;
+  assign port_enable = ring_enable && !pulse_low && !cut_low;
 
   initial begin
     wait (rst_n);
@@ -570,8 +606,14 @@ module tb_tx_path;
   //     are still in the edit stage when the crossing is back
   //   - shortly before the reader stand-in gives the first word of a copy, so that the
   //     flush makes it empty and it reaches the MAC about when the crossing is back
-  // The last three hold the reset for exactly one edge or two, in turn.
+  // The last three hold the reset for exactly one edge or two, in turn. +CUT_RESET implies
+  // +TX_RESET and aims every other one of the resets near a start at a cut-through copy on
+  // the wire instead, from LATE_BYTES byte times before its last FCS byte to 4 byte times
+  // after it. Half of these fall in the last 2 byte times or after.
   int tx_resets = 0;
+  int cut_resets = 0;
+  int wire_cut_len = 0;  // of the cut-through copy whose id just showed on the wire
+  event cut_on_wire;
   int reset_edges = 0;  // length of the last reset
   int first_word_resets[3];  // by length
   int path_resets[3];
@@ -583,8 +625,10 @@ module tb_tx_path;
       for (int turn = 0;; turn++) begin
         automatic int edges = $urandom_range(1, 20);
         automatic int short_edges = (turn / 8) % 2 + 1;
+        automatic int aim = (turn % 2) ? 0 : (turn / 2) % 4 + 1;
+        if (cut_reset && turn % 4 == 1) aim = 5;
         repeat ($urandom_range(500, 5000) * (mii ? 10 : 1)) @(posedge clk);
-        case ((turn % 2) ? 0 : (turn / 2) % 4 + 1)
+        case (aim)
           0: begin
             do @(posedge tx_en); while (!report_owed[RING]);
             repeat ($urandom_range(0, 3)) @(posedge tx_clk);
@@ -608,6 +652,15 @@ module tb_tx_path;
             while (cycle < ring_first_word_at - lead) @(posedge clk);
             edges = short_edges;
             dequeue_resets[edges]++;
+          end
+          5: begin
+            automatic int left = $urandom_range(0, 1) == 1 ? $urandom_range(0, LATE_BYTES + 4) - 4
+                                                      : $urandom_range(0, 6) - 4;
+            automatic int wait_bytes;
+            @(cut_on_wire);
+            wait_bytes = wire_cut_len + 4 - 12 - left;
+            repeat ((wait_bytes > 0 ? wait_bytes : 0) * (mii ? 2 : 1)) @(posedge tx_clk);
+            cut_resets++;
           end
           default: @(posedge tx_clk);
         endcase
@@ -673,6 +726,289 @@ module tb_tx_path;
       ring_active_last = active[RING];
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // CUT-THROUGH ENDS
+  // ---------------------------------------------------------------------------
+  // Every cut-through copy whose first word reaches the MAC gets one end report and, when
+  // that is open, one tail report, both in the order of the copies. The verdicts are held
+  // against the wire at the end of the run, because a good verdict can reach the core a
+  // few cycles before the monitor sees tx_en fall.
+  localparam int END_LATENCY = 2;  // cycles from the last word out to its end report
+  localparam int NUM_PHASES = 5;
+
+  typedef enum int {
+    PHASE_FIRST,  // the MAC takes the first word
+    PHASE_ENTER,  // words enter the MAC
+    PHASE_OPEN,  // end reported, more than LATE_BYTES before the last FCS byte
+    PHASE_LATE,  // the last LATE_BYTES byte times up to the last FCS byte
+    PHASE_AFTER  // after the last FCS byte, before the verdict
+  } phase_e;
+
+  typedef struct {
+    longint first;
+    longint last;
+  } span_t;
+
+  cut_copy_c cut_log[$];  // in the order of their first words at the MAC
+  cut_copy_c cut_by_id[int];
+  cut_copy_c cut_passing;  // first word at the MAC, last word not yet
+  cut_copy_c wait_end[$];
+  cut_copy_c wait_tail[$];
+  int        ring_out_ids[$];  // ring copies between the path input and output
+  bit        ring_out_cut = 1'b0;
+  span_t     disable_spans[$];
+  span_t     reset_spans[$];
+  longint    disabled_from = 0;
+  longint    reset_from = 0;
+  bit        disabled_last = 1'b0;
+  bit        reset_last = 1'b0;
+  int        cut_good = 0;
+  int        cut_closed = 0;
+  int        cut_bad_end = 0;  // bad last word, tail still owed
+  int        cut_bad_tail = 0;
+  int        disable_phases[NUM_PHASES];
+  int        reset_phases[NUM_PHASES];
+  int        drops_behind = 0;  // first word dropped while an older copy owed its tail
+  int        overtakes = 0;  // and the next copy written before that tail
+  longint    longest_tail = 0;
+
+  function automatic string cut_text(cut_copy_c copy);
+    return $sformatf("first word at %0d, last at %0d, end at %0d bad %0d open %0d, tail at %0d bad %0d, wire start %0d",
+                     copy.first_cycle, copy.last_cycle, copy.end_cycle, copy.end_bad, copy.end_open,
+                     copy.tail_cycle, copy.tail_bad, copy.wire_cycle);
+  endfunction
+
+  function automatic void cut_first_word(int id);
+    frame_c    frame = cut_frames[id];
+    cut_copy_c copy = new();
+    int        seq_at = frame.desc.edit.vlan ? 20 : 16;
+    copy.id          = id;
+    copy.len         = frame.data.size();
+    copy.sa          = {frame.data[6], frame.data[7], frame.data[8], frame.data[9], frame.data[10],
+                        frame.data[11]};
+    copy.seq         = {frame.data[seq_at], frame.data[seq_at+1]};
+    copy.first_cycle = cycle;
+    copy.dropped_first = !open[RING];
+    copy.behind_open = wait_tail.size() > 0;
+    cut_log.push_back(copy);
+    cut_by_id[id] = copy;
+    cut_passing = copy;
+  endfunction
+
+  // The key is checked only when the flush left words 0 to 2 of the copy as built.
+  function automatic void cut_end_report(bit bad, bit open, logic [47:0] sa, logic [15:0] seq);
+    cut_copy_c copy;
+    if (wait_end.size() == 0) begin
+      fail($sformatf("ring: cut-through end report at cycle %0d with no copy owing one", cycle));
+      return;
+    end
+    copy = wait_end.pop_front();
+    copy.end_cycle = cycle;
+    copy.end_bad   = bad;
+    copy.end_open  = open;
+    if (!open && !bad) begin
+      fail($sformatf("ring cut-through frame %0d: closed end report not bad at cycle %0d", copy.id,
+                     cycle));
+    end
+    if ((!ring_short_at.exists(copy.id) || ring_short_at[copy.id] >= 3)
+        && (sa != copy.sa || seq != copy.seq)) begin
+      fail($sformatf("ring cut-through frame %0d: end report key %012x %04x, want %012x %04x",
+                     copy.id, sa, seq, copy.sa, copy.seq));
+    end
+    if (open) wait_tail.push_back(copy);
+  endfunction
+
+  function automatic void cut_tail_report(bit bad);
+    cut_copy_c copy;
+    if (wait_tail.size() == 0) begin
+      fail($sformatf("ring: cut-through tail report at cycle %0d with no open end report", cycle));
+      return;
+    end
+    copy = wait_tail.pop_front();
+    copy.tail_cycle = cycle;
+    copy.tail_bad   = bad;
+    if (cycle - copy.end_cycle > longest_tail) longest_tail = cycle - copy.end_cycle;
+  endfunction
+
+  // Called by the wire monitor for every ring frame with an SFD and an FCS.
+  function automatic void cut_wire(byte unsigned payload[$], bit bad_fcs, bit er, longint start);
+    int id;
+    if (payload.size() < 12) return;
+    id = int'({payload[8], payload[9], payload[10], payload[11]});
+    if (!cut_by_id.exists(id)) return;
+    cut_by_id[id].wire_cycle = start;
+    cut_by_id[id].left_good  = !bad_fcs && !er && payload.size() == cut_by_id[id].len;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // tails before ends, so a tail in the cycle of its own end fails
+      if (g_path[RING].cut_tail) cut_tail_report(g_path[RING].cut_tail_bad);
+      if (g_path[RING].cut_end) begin
+        cut_end_report(g_path[RING].cut_end_bad, g_path[RING].cut_end_open, g_path[RING].cut_end_sa,
+                       g_path[RING].cut_end_seq);
+      end
+      while (wait_end.size() > 0 && cycle - wait_end[0].last_cycle > END_LATENCY) begin
+        automatic cut_copy_c late = wait_end.pop_front();
+        fail($sformatf("ring cut-through frame %0d: no end report %0d cycles after its last word",
+                       late.id, END_LATENCY));
+      end
+
+      // path output
+      if (mac_valid[RING] && mac_ready[RING]) begin
+        if (mac_word[RING].sof) begin
+          if (ring_out_ids.size() == 0) begin
+            fail("ring: first word out with no copy in the path");
+          end else begin
+            automatic int id = ring_out_ids.pop_front();
+            ring_out_cut = cut_frames.exists(id);
+            cut_passing  = null;
+            if (ring_out_cut) cut_first_word(id);
+          end
+        end
+        if (mac_word_cut[RING] !== ring_out_cut) begin
+          fail($sformatf("ring: word at cycle %0d marked cut-through %0b, want %0b", cycle,
+                         mac_word_cut[RING], ring_out_cut));
+        end
+        if (mac_word[RING].eof && cut_passing != null) begin
+          cut_passing.last_cycle = cycle;
+          wait_end.push_back(cut_passing);
+          cut_passing = null;
+        end
+      end
+
+      // path input
+      if (in_valid[RING] && in_ready[RING] && in_word[RING].sof) ring_out_ids.push_back(in_id[RING]);
+
+      if (g_path[LINK].cut_end || g_path[LINK].cut_tail || (mac_valid[LINK] && mac_word_cut[LINK])) begin
+        fail("interlink: cut-through mark or report");
+      end
+
+      // disable and transmit reset spans
+      if (!port_enable && !disabled_last) disabled_from = cycle;
+      if (port_enable && disabled_last) disable_spans.push_back('{disabled_from, cycle - 1});
+      disabled_last = !port_enable;
+      if (!tx_rst_n && !reset_last) reset_from = cycle;
+      if (tx_rst_n && reset_last) reset_spans.push_back('{reset_from, cycle - 1});
+      reset_last = !tx_rst_n;
+    end
+  end
+
+  // With +CUT_DISABLE the enable drops at two kinds of instants in turn. One is the core
+  // cycle in which the MAC takes the first word of a cut-through copy while an older one
+  // still owes its tail report. It is placed between transmit clock edges, so the older
+  // copy runs on and the next copy can enter behind it. The other is a random point of a
+  // cut-through copy, from its first word at the MAC to past its last FCS byte, for 1 to 3
+  // cycles or up to 100 byte times. The ring frame built after the first kind is cut-through
+  // too.
+  bit cut_aim_first = 1'b0;
+  int cut_first_disables = 0;
+  int cut_disables = 0;
+
+  always @(negedge clk) begin
+    if (cut_aim_first && port_enable && mac_valid[RING] && mac_ready[RING] && mac_word[RING].sof
+        && mac_word_cut[RING] && wait_tail.size() > 0
+        && $realtime - tx_rise < 2 * tx_half_ps - 4 * CORE_HALF_PS) begin
+      cut_aim_first = 1'b0;
+      cut_next = 1'b1;
+      cut_first_disables++;
+      cut_low = 1'b1;
+      @(negedge clk);
+      cut_low = 1'b0;
+    end
+  end
+
+  initial begin
+    wait (rst_n);
+    if (cut_disable) begin
+      for (int turn = 0;; turn++) begin
+        repeat ($urandom_range(500, 5000) * (mii ? 10 : 1)) @(posedge clk);
+        if (turn % 2 == 0) begin
+          cut_aim_first = 1'b1;
+          wait (!cut_aim_first);
+        end else begin
+          automatic real byte_cycles = (mii ? 80000.0 : 8000.0) / (2.0 * CORE_HALF_PS);
+          automatic int  life;
+          do @(posedge clk);
+          while (!(mac_valid[RING] && mac_ready[RING] && mac_word[RING].sof && mac_word_cut[RING]));
+          @(negedge clk);
+          life = int'(real'(cut_log[$].len + 8 + 4 + 64) * byte_cycles);
+          repeat ($urandom_range(0, life)) @(negedge clk);
+          cut_low = 1'b1;
+          cut_disables++;
+          repeat ($urandom_range(0, 1) == 1 ? $urandom_range(1, 3) : $urandom_range(4, int'(100.0 * byte_cycles)))
+            @(negedge clk);
+          cut_low = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Where the first span that meets the copy between its first word and its verdict hits it.
+  function automatic int cut_phase(cut_copy_c copy, span_t spans[$]);
+    real    byte_cycles = (mii ? 80000.0 : 8000.0) / (2.0 * CORE_HALF_PS);
+    longint verdict = copy.end_open ? copy.tail_cycle : copy.end_cycle;
+    foreach (spans[index]) begin
+      longint at;
+      real    last_fcs;
+      if (spans[index].last < copy.first_cycle || spans[index].first > verdict) continue;
+      at = spans[index].first > copy.first_cycle ? spans[index].first : copy.first_cycle;
+      if (at == copy.first_cycle) return PHASE_FIRST;
+      if (copy.wire_cycle >= 0) begin
+        last_fcs = real'(copy.wire_cycle) + real'(8 + copy.len + 3) * byte_cycles;
+        if (real'(at) > last_fcs) return PHASE_AFTER;
+        if (real'(at) >= last_fcs - LATE_BYTES * byte_cycles) return PHASE_LATE;
+      end
+      return at <= copy.last_cycle ? PHASE_ENTER : PHASE_OPEN;
+    end
+    return -1;
+  endfunction
+
+  // A copy left good when it was whole on the wire with a good FCS and no tx_er, and only
+  // then may its verdict be good. A closed end is the verdict, else the tail report is.
+  function automatic void judge_cut_copies();
+    if (disabled_last) disable_spans.push_back('{disabled_from, cycle});
+    if (reset_last) reset_spans.push_back('{reset_from, cycle});
+    if (cut_passing != null) fail($sformatf("ring cut-through frame %0d: last word never left", cut_passing.id));
+    foreach (wait_tail[index]) begin
+      fail($sformatf("ring cut-through frame %0d: end report still open at the end (%s)", wait_tail[index].id,
+                     cut_text(wait_tail[index])));
+    end
+    foreach (cut_log[index]) begin
+      automatic cut_copy_c copy = cut_log[index];
+      automatic bit        good;
+      automatic int        phase;
+      if (copy.end_cycle < 0 || (copy.end_open && copy.tail_cycle < 0)) begin
+        if (copy.end_cycle < 0) fail($sformatf("ring cut-through frame %0d: no end report", copy.id));
+        continue;
+      end
+      good = !copy.end_bad && !(copy.end_open && copy.tail_bad);
+      if (copy.end_open && copy.tail_bad == copy.left_good) begin
+        fail($sformatf("ring cut-through frame %0d: tail report bad %0d, but it %s the wire good (%s)",
+                       copy.id, copy.tail_bad, copy.left_good ? "left" : "never left", cut_text(copy)));
+      end else if (good != copy.left_good) begin
+        fail($sformatf("ring cut-through frame %0d: verdict good %0d, but it %s the wire good (%s)",
+                       copy.id, good, copy.left_good ? "left" : "never left", cut_text(copy)));
+      end
+      if (good) cut_good++;
+      else if (!copy.end_open) cut_closed++;
+      else if (copy.end_bad) cut_bad_end++;
+      else cut_bad_tail++;
+      if (copy.dropped_first && copy.behind_open) begin
+        drops_behind++;
+        if (index > 0 && index + 1 < cut_log.size() && cut_log[index-1].end_open
+            && !cut_log[index+1].dropped_first
+            && cut_log[index+1].first_cycle < cut_log[index-1].tail_cycle) begin
+          overtakes++;
+        end
+      end
+      phase = cut_phase(copy, disable_spans);
+      if (phase >= 0) disable_phases[phase]++;
+      phase = cut_phase(copy, reset_spans);
+      if (phase >= 0) reset_phases[phase]++;
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // CHECKERS
@@ -851,6 +1187,7 @@ module tb_tx_path;
   bit           ring_er_seen = 1'b0;
   bit           ring_disabled_in_frame = 1'b0;
   bit           ring_reset_in_frame = 1'b0;
+  longint       ring_start_cycle = 0;
   longint       last_output_cycle = 0;
   longint       last_disable_cycle = -1_000_000;
 
@@ -868,6 +1205,7 @@ module tb_tx_path;
       automatic bit           have_byte = 1'b0;
       if (!ring_in_frame) begin
         ring_in_frame = 1'b1;
+        ring_start_cycle = cycle;
         ring_bytes = {};
         ring_sfd_seen = 1'b0;
         ring_er_seen = 1'b0;
@@ -892,6 +1230,13 @@ module tb_tx_path;
       if (have_byte) begin
         if (ring_sfd_seen) ring_bytes.push_back(value);
         else if (value == 8'hD5) ring_sfd_seen = 1'b1;
+        if (ring_sfd_seen && ring_bytes.size() == 12) begin
+          automatic int id = int'({ring_bytes[8], ring_bytes[9], ring_bytes[10], ring_bytes[11]});
+          if (cut_frames.exists(id)) begin
+            wire_cut_len = cut_frames[id].data.size();
+            -> cut_on_wire;
+          end
+        end
       end
     end else if (ring_in_frame) begin
       ring_in_frame = 1'b0;
@@ -917,6 +1262,7 @@ module tb_tx_path;
           end
         end
         if (!ring_reset_in_frame && bad_fcs != ring_er_seen) fail("ring: tx_er does not match the FCS");
+        cut_wire(payload, bad_fcs, ring_er_seen, ring_start_cycle);
         finish_frame(RING, payload, ring_sfd_ps, bad_fcs,
                      ring_disabled_in_frame || ring_reset_in_frame, ring_reset_in_frame);
       end
@@ -1120,7 +1466,8 @@ module tb_tx_path;
       dropped[RING]++;
     end
     if (sent[LINK].size() != 0) fail("interlink frames missing at the end");
-    if (!toggle_enable && !short_disable && !pulse_disable && !tx_reset && dropped[RING] != 0)
+    if (!toggle_enable && !short_disable && !pulse_disable && !tx_reset && !cut_disable
+        && dropped[RING] != 0)
       fail("ring frames dropped with the port enabled");
     if (short_disable && short_disables == 0) fail("no short disable in mid-frame");
     if (pulse_disable && pulse_disables == 0) fail("no one-cycle disable");
@@ -1160,7 +1507,7 @@ module tb_tx_path;
     if (lost_closed[LINK] + lost_inactive[LINK] + lost_skip[LINK] != 0) begin
       fail("interlink copies lost");
     end
-    if (!toggle_enable && !short_disable && !pulse_disable && !tx_reset
+    if (!toggle_enable && !short_disable && !pulse_disable && !tx_reset && !cut_disable
         && lost_closed[RING] + lost_inactive[RING] + lost_skip[RING] != 0) begin
       fail("ring copies lost with the port enabled");
     end
@@ -1169,6 +1516,35 @@ module tb_tx_path;
     end
     if (tx_reset && (lost_closed[RING] == 0 || lost_inactive[RING] == 0)) begin
       fail("a lost copy case of the transmit reset was never reached");
+    end
+
+    // cut-through ends
+    judge_cut_copies();
+    $display("ring: %0d cut-through copies, %0d good, %0d bad closed, %0d bad with a tail owed, %0d bad tail, longest end to tail %0d cycles",
+             cut_log.size(), cut_good, cut_closed, cut_bad_end, cut_bad_tail, longest_tail);
+    $display("ring: cut-through copies met by a disable at the first word %0d, entering %0d, open %0d, in the last %0d byte times %0d, after the last FCS byte %0d",
+             disable_phases[PHASE_FIRST], disable_phases[PHASE_ENTER], disable_phases[PHASE_OPEN],
+             LATE_BYTES, disable_phases[PHASE_LATE], disable_phases[PHASE_AFTER]);
+    $display("ring: cut-through copies met by a transmit reset at the first word %0d, entering %0d, open %0d, in the last %0d byte times %0d, after the last FCS byte %0d",
+             reset_phases[PHASE_FIRST], reset_phases[PHASE_ENTER], reset_phases[PHASE_OPEN],
+             LATE_BYTES, reset_phases[PHASE_LATE], reset_phases[PHASE_AFTER]);
+    $display("ring: %0d cut-through first words dropped behind an open copy, %0d of them overtaken by the next copy",
+             drops_behind, overtakes);
+    if (cut_log.size() == 0) fail("no cut-through copy reached the MAC");
+    if (cut_reset) begin
+      $display("ring: %0d transmit resets aimed late in cut-through copies", cut_resets);
+      if (reset_phases[PHASE_LATE] == 0 || reset_phases[PHASE_AFTER] == 0) begin
+        fail("no transmit reset late in a cut-through copy or just after it");
+      end
+    end
+    if (cut_disable) begin
+      $display("ring: %0d disables at a cut-through first word behind an open copy, %0d at random points",
+               cut_first_disables, cut_disables);
+      if (disable_phases[PHASE_FIRST] == 0 || disable_phases[PHASE_ENTER] == 0
+          || disable_phases[PHASE_OPEN] == 0 || disable_phases[PHASE_LATE] == 0) begin
+        fail("a disable phase of the cut-through copies was never reached");
+      end
+      if (overtakes == 0) fail("no cut-through copy overtook one dropped at its first word");
     end
 
     // frame counts
