@@ -90,7 +90,8 @@ typedef struct {
   unsigned dup_bit;
   int own_at;          // offset of an own sequence number, -1 without one
   unsigned own_rank;   // its rank among the interlink injections
-  int underrun;        // a cut-through copy that may underrun: it then clears this bit of its key
+  int cut_clear;       // a cut-through copy that may leave bad: it then clears this bit of its key
+  int underrun;        // and it may have underrun
   uint64_t key_sa;
   unsigned key_seq;
   unsigned key_bit;
@@ -1241,6 +1242,7 @@ static void expect_push(int port, const uint8_t *bytes, int len, int bad, int in
   item->dup_link = 0;
   item->own_at = -1;
   item->own_rank = 0;
+  item->cut_clear = 0;
   item->underrun = 0;
   item->frame = frame_serial;
   item->stored_len = frame_stored_len;
@@ -1391,33 +1393,42 @@ static void link_last(int port, unsigned id, uint64_t sa, unsigned seq, unsigned
   item->dup_bit = bit;
 }
 
-// A cut-through copy behind a stalled writer may run dry on the wire. It then leaves bad, counts
-// TX_UNDERRUN instead of TX_BAD and clears its forwarded bit, although its frame ends good.
-static void underrun_mark(const ingress_t *in, int port, unsigned id, unsigned bit) {
-  if (!(in->flags & BNT_MODEL_FL_UNDERRUN) || port > BNT_MODEL_PORT_B) return;
+// A cut-through copy of a frame that ends good may still leave bad, and then clears its forwarded
+// bit. Behind a stalled writer it may run dry on the wire and count TX_UNDERRUN instead of TX_BAD.
+// A port disable may end it with a bad end word. Under FL_MAYBE_BAD the frame may have been cut
+// after all, and a store-and-forward copy of a cut frame is never made, so a bad copy was cut
+// through.
+#define CUT_CLEAR_FLAGS \
+  (BNT_MODEL_FL_UNDERRUN | BNT_MODEL_FL_PORT_DISABLE | BNT_MODEL_FL_MAYBE_BAD)
+
+static void cut_clear_mark(const ingress_t *in, int port, unsigned id, unsigned bit) {
+  if (!(in->flags & CUT_CLEAR_FLAGS) || port > BNT_MODEL_PORT_B) return;
   expect_list_t *list = &expects[port];
   if (list->count == 0) return;
   expect_t *item = &list->items[list->count - 1];
   if (item->id != id) return;
   item->maybe_bad = 1;
-  item->underrun = 1;
+  item->cut_clear = 1;
+  item->underrun = (in->flags & BNT_MODEL_FL_UNDERRUN) != 0;
   item->key_sa = in->parse.sa;
   item->key_seq = in->parse.hsr_seq;
   item->key_bit = bit;
 }
 
-// Whether the stall timeout also ended the copy, which counts TX_BAD, depends on how far the
-// MAC ran ahead, so both counters are left open.
-static void underrun_seen(int port, const expect_t *item, int bad) {
-  if (!item->underrun || !bad || item->bad) return;
-  port_dont_care[port][CNT_TX_BAD] = 1;
-  port_dont_care[port][CNT_TX_UNDERRUN] = 1;
+// Whether the stall timeout also ended an underrun copy, which counts TX_BAD, depends on how far
+// the MAC ran ahead, so both counters are left open.
+static void cut_clear_seen(int port, const expect_t *item, int bad) {
+  if (!item->cut_clear || !bad || item->bad) return;
+  if (item->underrun) {
+    port_dont_care[port][CNT_TX_BAD] = 1;
+    port_dont_care[port][CNT_TX_UNDERRUN] = 1;
+  }
   dup_entry_t *entry = dup_find(item->key_sa, item->key_seq, 0);
   if (entry == NULL) return;
   entry->bits &= ~item->key_bit;
   entry->maybe &= ~item->key_bit;
   if (verbose)
-    printf("bnt_model: port %d copy of seq %u underran and cleared its bit\n", port,
+    printf("bnt_model: port %d copy of seq %u left bad and cleared its bit\n", port,
            item->key_seq);
 }
 
@@ -1607,7 +1618,7 @@ static void ring_in_hsr(ingress_t *in) {
         ring_copy(in, other, in->bytes, parse->len, 0, 1, 0);
       }
       if (!old) link_last(other, id, parse->sa, parse->hsr_seq, other_bit);
-      if (!old || unsure) underrun_mark(in, other, id, other_bit);
+      if (cut && (!old || unsure)) cut_clear_mark(in, other, id, other_bit);
     } else if (cut) {
       unsigned old = dup_cut_bad(parse->sa, parse->hsr_seq, other_bit, cut_unknown, &unsure);
       if (cut_unknown || unsure) {
@@ -1807,7 +1818,8 @@ static void request_window(int port, int len, long long end_ps) {
   req_hi_ps = end_ps + REQUEST_SLACK_PS;
 }
 
-// A held two-step Sync released by its Follow_Up, run through the rules as a good frame
+// A held two-step Sync released by its Follow_Up, run through the rules as a good frame. It was
+// parked, not cut through, so its copies never clear a bit.
 void bnt_model_release(int port, const uint8_t *bytes, int len, long long time_ps, int flags) {
   ingress_t in;
   uint8_t copy[MAX_BYTES];
@@ -1815,7 +1827,7 @@ void bnt_model_release(int port, const uint8_t *bytes, int len, long long time_p
   in.port = port;
   in.status = 0;
   in.runt = 0;
-  in.flags = flags;
+  in.flags = flags & ~CUT_CLEAR_FLAGS;
   in.time_ps = time_ps;
   in.bytes = copy;
   in.good = 1;
@@ -2134,7 +2146,7 @@ static int try_match_pass(int port, int bad, int in_port, int cls, int gap) {
         printf("bnt_model: port %d matches entry %u of %d bytes\n", port, list->items[i].id,
                list->items[i].len);
       own_left(&list->items[i]);
-      underrun_seen(port, &list->items[i], bad);
+      cut_clear_seen(port, &list->items[i], bad);
       expect_settle(&list->items[i], 1);
       expect_remove(port, i);
       return 1;

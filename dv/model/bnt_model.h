@@ -27,6 +27,7 @@ extern "C" {
 #define BNT_MODEL_FL_MAYBE_BAD 0x20     // a reset may cut the frame: a bad prefix also matches
 #define BNT_MODEL_FL_LINK_UNSURE 0x40   // a ring link may change near the decision: ring copies optional
 #define BNT_MODEL_FL_UNDERRUN 0x80      // the writer stalls: a cut-through copy may underrun
+#define BNT_MODEL_FL_PORT_DISABLE 0x100 // a disable may end the cut-through copy: TX_BAD, bit cleared
 
 // Counter returned when the model cannot predict it
 #define BNT_MODEL_DONT_CARE 0xFFFFFFFFu

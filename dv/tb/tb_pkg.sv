@@ -101,6 +101,7 @@ package tb_pkg;
   localparam int FL_MAYBE_BAD = 32;
   localparam int FL_LINK_UNSURE = 64;
   localparam int FL_UNDERRUN = 128;
+  localparam int FL_PORT_DISABLE = 256;  // a port disable may end the cut-through copy bad
   localparam int FL_UNSURE = FL_CUT_UNKNOWN | FL_LOSSY | FL_MAYBE_BAD;
 
   localparam int MODE_DANH = 0;

@@ -1,23 +1,3 @@
-// A cut-through copy ended by a port disable leaves bad and clears its forwarded bit
-// (specification, Duplicate discard, When a bit is set; Transmit patch and egress reports), so a
-// later good copy of the same key must still leave that port.
-//
-// Each round, in DANH with A and B at 1 Gb/s and every port enabled: a broadcast HSR frame of 400
-// to 799 bytes comes into one ring port and is cut through to the idle other one. While the copy
-// is on the egress wire, at a byte drawn from byte 32 of the copy (0 is the first DA byte) to 9
-// byte times before its end, the egress port is disabled through PORT_CTRL and enabled again 30
-// core cycles later. The copy must leave bad (inverted FCS and tx_er) and count TX_BAD. After 800
-// quiet core cycles a second frame of 60 to 159 bytes with the same SA and sequence number comes
-// into the same port, and it must leave the egress port exactly once, good, with no
-// DUP_FWD_DISCARD. 40 rounds run with A as the egress and 10 with B.
-//
-// The reference model has no notion of a copy cut by a disable. The first frame therefore carries
-// FL_UNDERRUN, the model's description of a cut-through copy that may leave bad while its frame
-// ends good and then clears its forwarded bit, which is the rule under test. The flag leaves
-// TX_BAD and TX_UNDERRUN of the egress open in the model, so the test checks them itself. The
-// two PORT_CTRL writes reach the model together after the second one: the disable only cuts the
-// copy in flight, whose decision was taken at the header, so the model must not see the egress
-// disabled when the frame ends on the ingress port inside the 30 cycles.
 class test_cut_disable_clear extends tb_test;
   localparam int ROUNDS_A = 40;
   localparam int ROUNDS_B = 10;
@@ -133,7 +113,7 @@ class test_cut_disable_clear extends tb_test;
     rounds++;
 
     first = ring_frame(sa, key_seq, BROADCAST, len_first);
-    first.flags = FL_UNDERRUN;
+    first.flags = FL_PORT_DISABLE;
     first.gap = 20;
     second = ring_frame(sa, key_seq, BROADCAST, len_second);
 
@@ -159,6 +139,8 @@ class test_cut_disable_clear extends tb_test;
     repeat (OFF_CYCLES) @(posedge env.core.clk);
     env.axil.write(REG_PORT_CTRL, ALL_ENABLED);
     enable_ps = $time;
+    // The disable cuts only the copy in flight, decided at its header, so the model must not see
+    // the egress disabled when the frame ends on the ingress port within the 30 cycles
     bnt_model_time($time);
     bnt_model_reg_write(REG_PORT_CTRL, int'(disabled), 'hF);
     bnt_model_reg_write(REG_PORT_CTRL, int'(ALL_ENABLED), 'hF);
@@ -255,11 +237,6 @@ class test_cut_disable_clear extends tb_test;
 
     // A failed round has reported its missing copies, and its predictions must not hold the end
     bnt_model_flush_expect();
-    // The model leaves the transmit error counters of a cut copy open, and the rounds check them
-    for (int port = PORT_A; port <= PORT_B; port++) begin
-      bnt_model_dont_care(port_counter(port, CNT_TX_BAD));
-      bnt_model_dont_care(port_counter(port, CNT_TX_UNDERRUN));
-    end
     env.check_counters(0);
   endtask
 endclass
