@@ -43,6 +43,12 @@ crossings) were then reviewed by a reviewer who saw only the requirements
 and the two specifications (DR-65 to DR-71). DR-72 and DR-73 were found
 on the RTL after that review.
 
+DR-74 was found on the RTL by a probe of the node. Its fix, the verdict of
+the MAC on each cut-through copy with the tail reports behind it, was then
+reviewed by a designer who worked cases through the changed RTL and the
+changed section (Cut-through and store-and-forward). That review found
+DR-75 and DR-76, and the transmit path testbench found DR-75 too.
+
 Each row names the tests, models and runs of the Bitternut-HSR test plan
 that cover it, by the names used there. A name marked planned has no test
 yet.
@@ -705,3 +711,37 @@ yet.
        every word meanwhile.
      - ``tx_reset_one_edge``, ``tx_reset_short_burst``,
        ``tx_path_tx_reset``
+   * - DR-74
+     - A cut-through copy that the MAC ended bad at a port disable, or lost
+       to a transmit reset after its last word had left the transmit path,
+       kept its forwarded bit, because the forwarding engine learned the end
+       only from the transmit path and from an underrun. A later good copy
+       of the key to that port was discarded.
+     - high
+     - The MAC gives a verdict on every cut-through copy once its last FCS
+       byte is out or the copy is dropped or lost. A good end report of the
+       transmit path frees the key slot and leaves the key waiting for the
+       verdict, and a bad verdict clears the bit.
+     - ``cut_disable_clear``, ``cut_tx_reset_tail``, ``cut_underrun``,
+       ``twin_hold``, ``tx_path_unit``
+   * - DR-75
+     - A cut-through copy dropped by the MAC at its first word, while an
+       older one was still in the transmit FIFO, got its bad verdict only
+       once the FIFO held no cut-through copy. A newer copy written in the
+       meantime gave its good verdict first, so the dropped copy kept its
+       bit and the newer copy, which had left good, cleared its own.
+     - high
+     - The MAC keeps one record per cut-through copy in the order taken,
+       decided at once for a drop, and gives verdicts only from the oldest.
+     - ``tx_path_cut_late``
+   * - DR-76
+     - Two open copies of one port lost by a transmit reset gave bad tail
+       reports in consecutive cycles while the clear register was still
+       busy. The key of the first was kept in a single register and
+       overwritten, so its bit stayed set.
+     - high
+     - Each tail entry records its verdict and leaves only once its clear
+       is queued.
+     - none in the test list. A testbench of the hold unit alone showed the
+       fault and the fix, and the node tests reach the case only in a
+       window of a few byte times

@@ -526,20 +526,51 @@ protocol model of the HSR and PRP rules found this loss (Duplicate-discard
 models, section HSR and PRP rules).
 
 Each ring egress keeps the key of its cut-through copy in one slot, from the
-header decision until the transmit path reports the end of the copy and a
-settle time has passed. The report comes when the last word leaves the
-transmit path, which can be up to one word time (about 3, 31 or 307 core
-cycles at 1 Gb/s, 100 Mb/s or 10 Mb/s) after the egress queue has emptied,
-when the transmit FIFO is full behind an earlier frame. A header decision
-takes three cycles to reach the slot, so a port that counted as idle in that
-window could see its slot overwritten and release a waiting copy too early.
-A port whose slot is taken is therefore never idle for cut-through. Reports
-of one port come in the order of their copies, and a report is matched to
-the slot by that order, not by the key it carries, because a copy cut short
-before its sequence number never had its key. The clear that follows a bad
-end uses the key of the slot.
+header decision until the transmit path reports that the last word of the
+copy has left. That report can come up to one word time (about 3, 31 or 307
+core cycles at 1 Gb/s, 100 Mb/s or 10 Mb/s) after the egress queue has
+emptied, when the transmit FIFO is full behind an earlier frame. A header
+decision takes three cycles to reach the slot, so a port that counted as idle
+in that window could see its slot overwritten and release a waiting copy too
+early. A port whose slot is taken is therefore never idle for cut-through.
+Reports of one port come in the order of their copies, and a report is
+matched to the slot by that order, not by the key it carries, because a copy
+cut short before its sequence number never had its key. The clear that
+follows a bad end uses the key of the slot.
 
-The settle time depends on the egress speed:
+The words of a copy are still in the transmit FIFO or on the wire when its
+last word leaves the transmit path, so the MAC gives a verdict on every
+cut-through copy whose first word reaches it. The verdict is good only once
+the last FCS byte has left uninverted. It is bad when the copy ends with an
+inverted FCS for any reason (a bad end word, an underrun, or a port disable
+that ends the frame), when the MAC drops the copy before its start or in its
+preamble, and when a transmit reset loses it in the FIFO or on the wire, its
+FCS included, in line with the copy's count in TX_TAIL_DROP. Verdicts come
+in the order of the copies, also when a copy dropped at its first word
+follows one still in the FIFO.
+
+The end report is bad when the last word is bad or when the verdict has
+already come (it is then always bad). An end report that comes before the
+verdict is open, and the verdict follows it as a tail report. A good end
+report frees the slot at once, so the next copy can be cut through while the
+MAC still sends this one. Its key then waits in a queue of two per port until
+the tail report. A bad tail report clears the forwarded bit, and the entry
+leaves the queue only once that clear is queued, so a copy waiting under the
+hold rule for that key tests again only after it. A good tail report releases
+the key, and the waiting copy is discarded. A tail report follows its end
+report by at most the time that the words in the transmit FIFO take on the
+wire with their gaps and FCS, about 0.9 us at 1 Gb/s and 90 us at 10 Mb/s.
+
+A transmit reset flushes the egress queue of its port, so a cut-through copy
+that was not read yet is dropped and never reports its end. A copy whose
+port was in transmit reset at any time since its commit is therefore taken
+as dropped once the egress queue of the port has stayed idle for the settle
+time without an end report. Its forwarded bit is then cleared and its slot
+freed, so the port can cut through again at once, and a copy waiting under
+the hold rule tests again. A copy that was being read when the reset came is
+ended bad by the queue and reports that end. An assertion checks in every
+run that no end report comes for a copy taken as dropped. The settle time
+depends on the egress speed:
 
 .. list-table::
    :header-rows: 1
@@ -553,26 +584,6 @@ The settle time depends on the egress speed:
      - 256
    * - 10 Mb/s
      - 2,048
-
-A transmit underrun (see `Transmit underrun`_) of a cut-through copy is
-reported from the transmit clock and can reach the core after the end
-report of the copy, by up to about four transmit clock periods. The settle
-time covers it. A copy that underran counts as ended bad even when its frame
-ends good: its forwarded bit is cleared, and a copy waiting under the hold
-rule tests again. Every underrun on a ring port must hit the cut-through
-copy in its slot, or one whose bad end was reported within the settle time
-(the stall timeout can end a copy whose transmit FIFO is already running
-dry). An assertion checks this in every run.
-
-A transmit reset flushes the egress queue of its port, so a cut-through copy
-that was not read yet is dropped and never reports its end. A copy whose
-port was in transmit reset at any time since its commit is therefore taken
-as dropped once the egress queue of the port has stayed idle for the settle
-time without an end report. Its forwarded bit is then cleared and its slot
-freed, so the port can cut through again at once, and a copy waiting under
-the hold rule tests again. A copy that was being read when the reset came is
-ended bad by the queue and reports that end. An assertion checks in every
-run that no end report comes for a copy taken as dropped.
 
 A 100 Mb/s or 10 Mb/s ingress into a 1 Gb/s egress is never cut through,
 because the speeds differ.

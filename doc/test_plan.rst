@@ -993,7 +993,7 @@ about two rows to every RTL file that had none (M55 to M104), 27 files in
 all. A row whose test is a listed known issue is planted but not run, and it
 is reported as pending until the test passes.
 
-The last run of every row was ``make mutants`` on commit 737f303 of this
+The last run of every row was ``make mutants`` on commit 3d3426d of this
 release. It gave the tally below. The rows counted equivalent were not
 proved again in that run (see `Release runs`_).
 
@@ -1160,27 +1160,22 @@ was not run.
      - see `Mutants`_
    * - ``make synth``
      - the whole node at the slow corner, 384 MHz
-     - met on commit c38ed08, worst +0.2 ps on ``core_clk`` from the
-       interlink egress queue's output FIFO through the interlink transmit
-       path into the transparent clock's sample stage (393,271 cells,
-       115,999 um2)
+     - met on commit 3d3426d, worst +57.0 ps on ``core_clk`` from the time
+       base's nanosecond wrap flag through the carry chain of its
+       adjustment sum (395,660 cells, 116,233 um2)
    * - ``make pnr``
      - the whole node laid out from one config and the node's SDC, checked
        at both corners, at the GMII transmit pins and for the shift of the
        timestamp crossings, and the routed netlist proved equal to its RTL
-     - passed on commit 9c2b116: worst setup +25.0 ps at WC, worst hold
-       +36.6 ps at BC, crossing shifts -55.0 to +112.4 ps, 0 router DRC, and
-       the routed netlist proved equal to its RTL in 146 s. The run before
-       it, on commit f73bf2f with the same RTL, failed on the SFD toggle of
-       A (shift 205 ps at WC, setup -67.3 ps on that path), which the
-       repeated hold repair had padded twice. Its routed netlist was proved
-       equal by hand with the same job in 255 s. ``make pnr-units`` was not
-       run on this RTL
+     - passed on commit 800c475: worst setup +43.6 ps at WC, worst hold
+       +32.4 ps at BC, crossing shifts -49.2 to +93.8 ps, 0 router DRC, and
+       the routed netlist proved equal to its RTL in 105 s. ``make
+       pnr-units`` was not run on this RTL
    * - ``make gate`` run ``danh_x``
      - the synthesized netlist from unknown registers through
        ``basic_danh`` with 2 random frames, every control output known in
        every cycle after reset (``dv/gate/bnt_gate_known.sv``)
-     - passed on commit aa15a1b in 199 s on a shared machine
+     - passed on commit 3d3426d in 42 s
    * - ``make gate`` run ``danh``
      - the synthesized netlist from a random two-state start through
        ``basic_danh``, the same self-checks
@@ -1193,8 +1188,9 @@ was not run.
        build folder
      - not run in full on this release's RTL. Of the proofs whose file
        this release changed, M73 (27 s) passed again on commit 8467dd4, and
-       M56 and M65 on commit c38ed08, with ``make equiv
-       EQUIV_MUTANTS=...``. M17 had not finished after 75 minutes on
+       M65 on commit c38ed08, with ``make equiv EQUIV_MUTANTS=...``. M56,
+       whose file the verdict of cut-through copies changed again, passed
+       again on commit 3d3426d in 21 s. M17 had not finished after 75 minutes on
        8467dd4, before the flush hold changed its file, and M22 was not
        run. M22 passes on
        commit 659f0d3 and failed on the previous release's RTL in 21 of

@@ -159,9 +159,9 @@ When the mutant table changes, CI runs every row, and that case was not
 timed on 2 cores. The runs on 1fc0929 and 69dede4 took more than the 30
 minutes that CI may take on 8 cores, on machines shared with other runs. On
 69dede4 the wall times of the tests add up to 16,335 s, and on 8a8744a,
-with the machine to itself, to 6,832 s. The last
-full mutant run is `make mutants` on 737f303: 84 killed, 18 counted
-equivalent and 2 waived. A landing that changes no RTL file and not the
+with the machine to itself, to 6,832 s. The last full mutant run is
+`make mutants` on 3d3426d: 84 killed, 18 counted equivalent and 2 waived,
+in 14 minutes on 8 jobs. A landing that changes no RTL file and not the
 mutant table runs no mutant row. `make regress` has not yet run
 in one call, and the last runs of its parts are given in the test plan
 (Release runs).
@@ -184,12 +184,12 @@ The commands of the simulator and the synthesis and layout tools are in
 | Slave time error against the grandmaster model after lock, six nodes of the ring top, grandmasters behind two interlinks, peer delay on | within 30 ns (specification, Targets) plus 2 ns of uncorrected path error | max 2.98 ns time of day, 4.84 ns 1PPS and sampling pulse | `make test` (ring_clock_lock) |
 | One grandmaster per LAN in the PRP pair, the better one stopped | failover within the Announce receipt timeout (7.81 ms), within the bound while locked | LAN B's grandmaster followed 7.60 ms after the stop and locked at 7.64 ms, max 2.41 ns on LAN B's grandmaster | `make test` (lan_clock_failover) |
 | Time error with both paths against one path, same seeded error of plus or minus 20 ns per path | both paths smaller | standard deviation 6.140 ns with both paths, 10.811 ns with one (ratio 0.568, pooled over two nodes) | `make test` (lan_clock_jitter) |
-| Core clock at the slow corner, before layout | 384 MHz, no negative slack | met, worst +0.2 ps on `core_clk` (the interlink egress queue's output FIFO through the interlink transmit path into the transparent clock's sample stage), +2,403 ps receive and +5,327 ps transmit clocks, on commit c38ed08 | `make synth` |
-| Whole node after layout, both corners | every net routed, no router DRC, no negative setup or hold slack, the shift of each SFD and transmit start crossing within plus or minus 150 ps (specification, Ingress timestamp error) | 0 DRC, 0 unrouted nets, worst setup +25.0 ps (WC) and +150.4 ps (BC), worst hold +74.2 ps (WC) and +36.6 ps (BC), GMII transmit hold window met by +1,080.2 / +270.7 ps at WC / BC, crossing shifts from -55.0 ps (BC) to +112.4 ps (WC), 697,694 cells on 141,599 um2, routed netlist proved equal to its RTL, on `9c2b116`, 195 s of synthesis, 712 s of layout and 146 s of proof | `make pnr` |
-| Full node | | 393,271 cells, 97,754 registers, 116 RAM and register file macros, 115,999 um2, on commit c38ed08 | `make synth` |
+| Core clock at the slow corner, before layout | 384 MHz, no negative slack | met, worst +57.0 ps on `core_clk` (the time base's nanosecond wrap flag through the carry chain of its adjustment sum), +2,403 ps receive and +5,327 ps transmit clocks, on commit 3d3426d | `make synth` |
+| Whole node after layout, both corners | every net routed, no router DRC, no negative setup or hold slack, the shift of each SFD and transmit start crossing within plus or minus 150 ps (specification, Ingress timestamp error) | 0 DRC, 0 unrouted nets, worst setup +43.6 ps (WC) and +154.5 ps (BC), worst hold +89.0 ps (WC) and +32.4 ps (BC), GMII transmit hold window met by +638.3 / +56.6 ps at WC / BC, crossing shifts from -49.2 ps (BC) to +93.8 ps (WC), 678,761 cells on 140,405 um2, routed netlist proved equal to its RTL, on `800c475`, 111 s of synthesis, 564 s of layout and 105 s of proof | `make pnr` |
+| Full node | | 395,660 cells, 98,156 registers, 116 RAM and register file macros, 116,233 um2, on commit 3d3426d | `make synth` |
 | Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | lines 99.1 % (3,334 of 3,365) and branches 97.2 % (1,952 of 2,008) in total over 86 runs on commit 5a67607; 5 file figures under 90 %; of 595 cover points 547 hit, 40 excluded with reasons and 8 open, each gap listed with its reason (see Known issues) | `make coverage` |
 | Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; all 14 tasks passed, 329 s on 8 cores shared with other runs | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); this release changed the files of M17, M22, M56, M65 and M73: the proofs of M56, M65 and M73 passed again on this RTL, those of M17 and M22 were not rerun on it (Known issues) | `make mutants` on 737f303, `make equiv` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); this release changed the files of M17, M22, M56, M65 and M73: the proofs of M56, M65 and M73 passed again on this RTL, those of M17 and M22 were not rerun on it (Known issues) | `make mutants` on 3d3426d, `make equiv` |
 
 ## Known issues
 
@@ -258,8 +258,11 @@ reason. None of them makes `make test` fail.
   `make mutants` count the rows proved equivalent as equivalent without
   proving them again. This release changed the files of M17, M22, M56, M65
   and M73. The proofs of M56, M65 and M73 passed again on this RTL (`make
-  equiv EQUIV_MUTANTS=...`). The proof of M17 was last tried before the
-  flush hold changed `bnt_bqm`, and had not finished after 75 minutes, held
+  equiv EQUIV_MUTANTS=...`, M56 last on 3d3426d after the verdict of
+  cut-through copies changed its file once more). That change also touched
+  the files of the two waived rows, M27 and M69, and both waivers were read
+  again against the new RTL and still hold. The proof of M17 was last
+  tried before the flush hold changed `bnt_bqm`, and had not finished after 75 minutes, held
   in one partition (`app_valid.0`), with two jobs on a machine shared with
   other runs. It passed in 16 minutes on the previous release's RTL. The
   proof of M22 was not run on this RTL. It passes on
@@ -335,14 +338,24 @@ reason. None of them makes `make test` fail.
   Those of the crossings and of the GMII sender start only with the reset
   seen high. The node testbench releases its resets 100 ps after the edge,
   so its one-edge transmit resets (`tx_reset_one_edge`) do not meet this.
-- A cut-through copy whose last word has left the transmit path when a
-  transmit reset cuts it in the transmit FIFO or on the wire counts
-  TX_TAIL_DROP, but its end report to the forwarding engine is good, so its
-  forwarded bit stays set and a later copy of the same key to that port is
-  discarded. A scratch simulation of the transmit path and MAC showed
-  this. The window is the time from that word to the last FCS byte, about
-  0.5 us at 1 Gb/s and 55 us at 10 Mb/s, and `cut_tx_reset` resets only
-  earlier in the frame. No test in the test list reaches it.
+- A cut-through copy whose bit is found set by an earlier copy of the same
+  key that still waits for the MAC's verdict on the same port is discarded
+  at its decision, because only store-and-forward copies wait under the
+  hold rule. If the earlier copy then ends bad, neither leaves that port.
+  Only a second copy of one frame from the same ring port within about
+  0.9 us (90 us at 10 Mb/s) meets this. No test sends one, and the case
+  was found by reasoning, not by a run.
+- The verdict of a cut-through copy whose last FCS byte leaves just before
+  a transmit reset crosses on a pulse synchronizer of its own. If that
+  crossing is taken down a core cycle after another one of the same MAC,
+  the copy counts as lost and clears its bit although it left whole, so a
+  later copy of the key can leave the port too. Simulation takes every
+  crossing down in the same cycle, so no run can show it, and the case was
+  found by reasoning.
+- No test in the test list gives one port two bad tail reports in
+  consecutive cycles while its clear register is busy (design review
+  DR-76). The fix was shown only by a testbench of the hold unit alone,
+  which is not part of the project.
 - An own Sync copy that the MAC starts and then ends bad, because the port
   is disabled in its preamble or in mid-frame or a flush cuts it, still
   gives its egress report, so a two-step port then gets a Follow_Up for a
@@ -353,20 +366,16 @@ reason. None of them makes `make test` fail.
 - A frame cut in its FCS by a transmit reset counts TX_TAIL_DROP, but may
   already have counted TX_BAD or TX_UNDERRUN, which count when the data
   ends.
-- The cut-through settle time of a ring port assumes an underrun reaches the
-  core within about four transmit clocks (`a_underrun_on_cut`, no formal
-  proof). At 1 Gb/s no test found a cut-through underrun whose frame then
-  ends good, and the case is not shown unreachable.
 - LRE copy counts lag the traffic by up to DUP_FORGET and one scrub pass,
   because an entry counts when it leaves the table.
 - At 10 Mb/s from ring port to ring port, the residence mean budget leaves
   0.02 ns when both crossing shifts sit at their limits of plus or minus
   0.15 ns and the port clocks are 100 ppm off (specification, Ingress
   timestamp error). In the layout of `make pnr` the egress start shift and
-  the ingress SFD shift of a ring-to-ring pair differ by at most 0.161 ns
-  (A to B at WC, earliest against latest), which leaves about 0.16 ns. The
-  residence runs simulate the RTL, whose clocks have no trees, so no run
-  measures the shifts.
+  the ingress SFD shift of a ring-to-ring pair differ by at most 0.129 ns
+  (B to A at WC, latest egress start against earliest ingress SFD), which
+  leaves about 0.19 ns. The residence runs simulate the RTL, whose clocks
+  have no trees, so no run measures the shifts.
 - The units of `bnt_node` laid out alone (`make pnr-units`) were last run
   before this release's RTL changes. The whole-node layout is the sign-off
   layout, and the units were not laid out again.
@@ -374,8 +383,8 @@ reason. None of them makes `make test` fail.
   `danh`) passes but takes about 2,600 s, because the simulator runs a
   two-state start at plain pace, about 50 times slower than the run from
   unknown registers. `make gate` has not run in one call. On this
-  release's RTL only `danh_x` ran (`make gate-netlist gate-danh_x`, passed
-  in 199 s on a shared machine).
+  release's RTL only `danh_x` ran (`make gate-netlist gate-danh_x` on
+  3d3426d, passed in 42 s of simulation after 85 s of synthesis).
 - `make equiv` and `make model` were not run in full since this release's
   RTL changes. Each new equivalence proof of the previous release (M56, M65,
   M67, M71, M73, M77, M95, M97, M102) passed when run alone, and on this
