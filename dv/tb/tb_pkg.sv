@@ -335,6 +335,14 @@ package tb_pkg;
     return {data[offset], data[offset+1]};
   endfunction
 
+  // HSR-tagged frame of one key
+  function automatic bit is_hsr_key(bytes_t frame, bit [47:0] sa, bit [15:0] seq);
+    bit [47:0] frame_sa;
+    if (frame.size() < 20) return 0;
+    for (int i = 0; i < 6; i++) frame_sa = {frame_sa[39:0], frame[6+i]};
+    return frame_sa == sa && get16(frame, 12) == 16'h892F && get16(frame, 16) == seq;
+  endfunction
+
   function automatic void push_mac(ref bytes_t data, input bit [47:0] mac);
     for (int i = 5; i >= 0; i--) data.push_back(mac[8*i+:8]);
   endfunction

@@ -3,17 +3,10 @@ class test_cut_tx_reset extends tb_test;
   localparam int NEXT_LEN = 1500;
   int seq = 200;
 
-  function bit is_key(bytes_t frame, bit [47:0] key_sa, bit [15:0] key_seq);
-    bit [47:0] sa;
-    if (frame.size() < 20) return 0;
-    for (int i = 0; i < 6; i++) sa = {sa[39:0], frame[6+i]};
-    return sa == key_sa && get16(frame, 12) == 16'h892F && get16(frame, 16) == key_seq;
-  endfunction
-
   // Index of the copy of a key on B at or after start, -1 for none
   function int find_b(int start, bit [47:0] key_sa, bit [15:0] key_seq);
     for (int i = start; i < env.phy[PORT_B].out_log.size(); i++)
-      if (is_key(env.phy[PORT_B].out_log[i], key_sa, key_seq)) return i;
+      if (is_hsr_key(env.phy[PORT_B].out_log[i], key_sa, key_seq)) return i;
     return -1;
   endfunction
 
@@ -72,7 +65,7 @@ class test_cut_tx_reset extends tb_test;
     env.drain(200, 3);
     good = 0;
     for (int i = b_start; i < env.phy[PORT_B].out_log.size(); i++)
-      if (is_key(env.phy[PORT_B].out_log[i], REMOTE_SA + 1, first_seq) && !env.phy[PORT_B].bad_log[i])
+      if (is_hsr_key(env.phy[PORT_B].out_log[i], REMOTE_SA + 1, first_seq) && !env.phy[PORT_B].bad_log[i])
         good++;
     if (good != 1)
       env.scoreboard.error($sformatf("reset %0d ns after the SFD: seq %0d left B good %0d times, expected once",

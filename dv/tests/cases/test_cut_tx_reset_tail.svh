@@ -10,13 +10,6 @@ class test_cut_tx_reset_tail extends tb_test;
   int failed = 0;
   string failed_offsets[string];
 
-  function bit is_key(bytes_t frame, bit [15:0] key_seq);
-    bit [47:0] sa;
-    if (frame.size() < 20) return 0;
-    for (int i = 0; i < 6; i++) sa = {sa[39:0], frame[6+i]};
-    return sa == SOURCE && get16(frame, 12) == 16'h892F && get16(frame, 16) == key_seq;
-  endfunction
-
   task automatic read_counts(int port, output bit [31:0] frames, output bit [31:0] tail,
                              output bit [31:0] discards);
     env.reg_read(port_counter(port, CNT_TX_FRAMES), frames);
@@ -95,7 +88,7 @@ class test_cut_tx_reset_tail extends tb_test;
     env.phy[egress].wait_out_closed();
 
     for (int i = logged; i < env.phy[egress].out_log.size(); i++) begin
-      if (!is_key(env.phy[egress].out_log[i], key_seq)) continue;
+      if (!is_hsr_key(env.phy[egress].out_log[i], SOURCE, key_seq)) continue;
       if (env.phy[egress].bad_log[i]) first_bad++;
       else first_good++;
     end
@@ -118,7 +111,7 @@ class test_cut_tx_reset_tail extends tb_test;
     env.drain(edges_per_byte == 1 ? 20 : 40, 2);
 
     for (int i = second_logged; i < env.phy[egress].out_log.size(); i++) begin
-      if (!is_key(env.phy[egress].out_log[i], key_seq)) continue;
+      if (!is_hsr_key(env.phy[egress].out_log[i], SOURCE, key_seq)) continue;
       if (env.phy[egress].bad_log[i]) second_bad++;
       else second_good++;
     end

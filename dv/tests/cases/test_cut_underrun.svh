@@ -2,13 +2,6 @@ class test_cut_underrun extends tb_test;
   string speed_names[3] = '{"1000", "100", "10"};
   int seq = 100;
 
-  function bit is_key(bytes_t frame, bit [15:0] key_seq);
-    bit [47:0] sa;
-    if (frame.size() < 20) return 0;
-    for (int i = 0; i < 6; i++) sa = {sa[39:0], frame[6+i]};
-    return sa == REMOTE_SA && get16(frame, 12) == 16'h892F && get16(frame, 16) == key_seq;
-  endfunction
-
   // A frame on A whose receive clock pauses for pause_ns at byte pause_at. Its cut-through copy
   // to B runs dry on the wire when the pause is long enough, and the writer stall timeout ends the
   // copy when it is longer still, while the frame itself always ends good. The same frame then
@@ -53,7 +46,7 @@ class test_cut_underrun extends tb_test;
     underruns = counts_after[0] - counts_before[0];
     timeouts = counts_after[1] - counts_before[1];
     for (int i = b_start; i < env.phy[PORT_B].out_log.size(); i++) begin
-      if (!is_key(env.phy[PORT_B].out_log[i], key_seq)) continue;
+      if (!is_hsr_key(env.phy[PORT_B].out_log[i], REMOTE_SA, key_seq)) continue;
       if (env.phy[PORT_B].bad_log[i]) bad_first++;
       else good_first++;
     end
@@ -63,7 +56,7 @@ class test_cut_underrun extends tb_test;
     env.phy[PORT_A].wait_idle();
     env.drain(speed == SPEED_10 ? 1000 : 100, 20);
     for (int i = b_start; i < env.phy[PORT_B].out_log.size(); i++) begin
-      if (!is_key(env.phy[PORT_B].out_log[i], key_seq)) continue;
+      if (!is_hsr_key(env.phy[PORT_B].out_log[i], REMOTE_SA, key_seq)) continue;
       if (env.phy[PORT_B].bad_log[i]) bad++;
       else good++;
     end

@@ -41,13 +41,6 @@ class test_hold extends tb_test;
     return prp_frame(TWIN_SA, seq, 4'hA, BROADCAST, FRAME_LEN);
   endfunction
 
-  function bit is_key(bytes_t frame, bit [15:0] seq);
-    bit [47:0] sa;
-    if (frame.size() < 20) return 0;
-    for (int i = 0; i < 6; i++) sa = {sa[39:0], frame[6+i]};
-    return sa == TWIN_SA && get16(frame, 12) == 16'h892F && get16(frame, 16) == seq;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // ONE CASE
   // ---------------------------------------------------------------------------
@@ -115,9 +108,9 @@ class test_hold extends tb_test;
 
     // Copies of the key on both ring ports
     for (int i = a_start; i < env.phy[PORT_A].out_log.size(); i++)
-      if (is_key(env.phy[PORT_A].out_log[i], seq)) a_count++;
+      if (is_hsr_key(env.phy[PORT_A].out_log[i], TWIN_SA, seq)) a_count++;
     for (int i = b_start; i < env.phy[PORT_B].out_log.size(); i++) begin
-      if (!is_key(env.phy[PORT_B].out_log[i], seq)) continue;
+      if (!is_hsr_key(env.phy[PORT_B].out_log[i], TWIN_SA, seq)) continue;
       size   = env.phy[PORT_B].out_log[i].size();
       sfd_ps = env.phy[PORT_B].sfd_out_log[i];
       b_len.push_back(size);
