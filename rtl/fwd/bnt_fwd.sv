@@ -198,6 +198,7 @@ module bnt_fwd
   logic     [    NUM_IN-1:0]            wrong_lan;
   logic     [    NUM_IN-1:0][MAC_W-1:0] lookup_sa;
   logic     [    NUM_IN-1:0][MAC_W-1:0] lookup_da;
+  logic     [    NUM_IN-1:0][SEQ_W-1:0] lookup_seq;
   logic     [    NUM_IN-1:0]            learn_valid;
   logic     [    NUM_IN-1:0][MAC_W-1:0] learn_mac;
   logic     [    NUM_IN-1:0]            cut_valid;
@@ -229,9 +230,15 @@ module bnt_fwd
   logic     [  NUM_RING-1:0]            cut_slot_busy;
   logic     [  NUM_RING-1:0]            cut_pending;
   logic     [NUM_EGRESS-1:0]            cut_idle;
+  logic     [  NUM_RING-1:0][KEY_W-1:0] decide_key;  // header key that decides for each egress
+  logic     [  NUM_RING-1:0]            key_owed;
+  logic     [    NUM_IN-1:0]            key_owed_in;
 
   assign cut_pending = {cut_valid[PORT_A], cut_valid[PORT_B]};
   assign cut_idle = i_egress_idle & ~{1'b0, cut_slot_busy | cut_pending | i_tx_flush};
+  assign decide_key = {{lookup_sa[PORT_A], lookup_seq[PORT_A]},
+                       {lookup_sa[PORT_B], lookup_seq[PORT_B]}};
+  assign key_owed_in = NUM_IN'({key_owed[0], key_owed[1]});  // B decides for A, A for B
 
   for (genvar p = 0; p < NUM_IN; p++) begin : g_port
     bnt_fwd_port #(
@@ -253,8 +260,10 @@ module bnt_fwd
         .i_eof           (i_eof[p]),
         .i_eof_valid     (i_eof_valid[p]),
         .i_egress_idle   (cut_idle),
+        .i_key_owed      (key_owed_in[p]),
         .o_lookup_sa     (lookup_sa[p]),
         .o_lookup_da     (lookup_da[p]),
+        .o_lookup_seq    (lookup_seq[p]),
         .i_sa_proxy      (sa_proxy[p]),
         .i_da_proxy      (da_proxy[p]),
         .i_ctx_avail     (i_ctx_avail[p]),
@@ -477,7 +486,9 @@ module bnt_fwd
       .o_deliv_discard (deliv_discard),
       .o_frame_done    (frame_done),
       .o_dup_idle      (dup_idle),
-      .o_cut_slot_busy (cut_slot_busy)
+      .o_cut_slot_busy (cut_slot_busy),
+      .i_decide_key    (decide_key),
+      .o_key_owed      (key_owed)
   );
 
   // ---------------------------------------------------------------------------

@@ -44,7 +44,9 @@ module bnt_fwd_commit
     output logic                                 o_deliv_discard,
     output logic                                 o_frame_done,      // end slot of a counted frame
     output logic                                 o_dup_idle,
-    output logic     [  NUM_RING-1:0]            o_cut_slot_busy    // key slot taken or about to be
+    output logic     [  NUM_RING-1:0]            o_cut_slot_busy,   // key slot taken or about to be
+    input  logic     [  NUM_RING-1:0][KEY_W-1:0] i_decide_key,      // key deciding per egress
+    output logic     [  NUM_RING-1:0]            o_key_owed         // it still owes a verdict
 );
 
   localparam int RES_W = $clog2(RES_DEPTH);
@@ -487,6 +489,8 @@ module bnt_fwd_commit
       .o_cut_busy     (cut_busy),
       .o_cut_live     (cut_live),
       .o_cut_key      (cut_key),
+      .i_decide_key   (i_decide_key),
+      .o_key_owed     (o_key_owed),
       .o_hold_idle    (hold_idle)
   );
 

@@ -40,6 +40,8 @@ module bnt_fwd_hold
     output logic       [NUM_RING-1:0]            o_cut_busy,       // key slot taken
     output logic       [NUM_RING-1:0]            o_cut_live,
     output logic       [NUM_RING-1:0][KEY_W-1:0] o_cut_key,
+    input  logic       [NUM_RING-1:0][KEY_W-1:0] i_decide_key,     // key deciding per port
+    output logic       [NUM_RING-1:0]            o_key_owed,       // it still owes a verdict
     output logic                                 o_hold_idle       // both hold slots free
 );
 
@@ -106,7 +108,9 @@ module bnt_fwd_hold
   // while the MAC still sends this one. Its key waits here, in report order, for
   // the verdict, and a bad one leaves only once its clear is queued. A report that
   // the slot did not take (a bad end, or a copy that a flush forgot) still owes
-  // its verdict and keeps an entry that clears nothing.
+  // its verdict and keeps an entry that clears nothing. A header decision whose
+  // key is queued here or waits in the clear register does not cut through, so
+  // its copy goes store-and-forward and the hold rule makes it wait.
   logic [NUM_RING-1:0][TAIL_DEPTH-1:0] tail_own_r;  // a bad verdict clears the key
   logic [NUM_RING-1:0][TAIL_DEPTH-1:0] tail_known_r;  // verdict come
   logic [NUM_RING-1:0][TAIL_DEPTH-1:0] tail_bad_r;
@@ -228,10 +232,12 @@ module bnt_fwd_hold
     for (int p = 0; p < NUM_RING; p++) begin
       tail_match[p]      = 1'b0;
       tail_match_held[p] = 1'b0;
+      o_key_owed[p]      = clear_valid_r[p] && ({clear_sa_r[p], clear_seq_r[p]} == i_decide_key[p]);
       for (int k = 0; k < TAIL_DEPTH; k++) begin
         if ((TAIL_W'(k) < tail_count_r[p]) && tail_own_r[p][k]) begin
           tail_match[p]      = tail_match[p] || (tail_key_r[p][k] == i_key);
           tail_match_held[p] = tail_match_held[p] || (tail_key_r[p][k] == hold_key_r[p]);
+          o_key_owed[p]      = o_key_owed[p] || (tail_key_r[p][k] == i_decide_key[p]);
         end
       end
     end
@@ -437,6 +443,9 @@ module bnt_fwd_hold
         hold_wait_r[p] < HOLD_WAIT_W'(HOLD_BOUND));
     a_cut_key_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_claim[p] |-> !cut_busy[p]);
+    // Nothing queues a key for the port between its decision and its claim.
+    a_cut_key_not_owed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_claim[p] |-> !hold_match[p]);
     a_hold_is_forward :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         hold_pop[p] |-> (i_res_head.gated && !i_res_head.cut));

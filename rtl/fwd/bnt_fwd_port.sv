@@ -29,8 +29,10 @@ module bnt_fwd_port
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                       i_eof_valid,
     input  logic      [NUM_EGRESS-1:0] i_egress_idle,
+    input  logic                       i_key_owed,        // key owes a verdict on the other port
     output logic      [     MAC_W-1:0] o_lookup_sa,
     output logic      [     MAC_W-1:0] o_lookup_da,
+    output logic      [     SEQ_W-1:0] o_lookup_seq,
     input  logic                       i_sa_proxy,
     input  logic                       i_da_proxy,
     input  logic                       i_ctx_avail,       // entry for an event message
@@ -187,6 +189,7 @@ module bnt_fwd_port
 
   assign o_lookup_sa = hdr_r.sa;
   assign o_lookup_da = hdr_r.da;
+  assign o_lookup_seq = hdr_r.hsr_seq;
   assign hdr_fire = hdr_valid_r;
   assign o_counted = hdr_fire && !i_busy;
   assign admit = ctx_r[hdr_ptr_r[CTX_W-1:0]].admit;
@@ -237,8 +240,10 @@ module bnt_fwd_port
   // goes store-and-forward instead, so no decision is lost. A held Sync waits
   // for its Follow_Up, so it is never cut through. The patched word of an event
   // message waits for its entry, which is ready only once the PTP header is in,
-  // and at 10 Mb/s the copy would reach that word first and underrun.
-  assign cut = RING && fwd_ok && !park && !i_busy && admit
+  // and at 10 Mb/s the copy would reach that word first and underrun. A key
+  // whose earlier cut-through copy still owes its verdict goes store-and-forward,
+  // so that the hold rule can make it wait for that verdict.
+  assign cut = RING && fwd_ok && !park && !i_busy && admit && !i_key_owed
       && i_cfg.port_en[OTHER_INDEX] && i_link_up[OTHER_INDEX] && i_egress_idle[OTHER_INDEX]
       && (i_cfg.speed_a == i_cfg.speed_b) && !(hdr_r.ctx_valid && (i_cfg.speed_a == SPEED_10))
       && !o_cut_valid;
