@@ -559,6 +559,19 @@ package tb_env_pkg;
   virtual class tb_test;
     tb_env env;
     pure virtual task run();
+
+    // Waits at most limit_ps for tx_en of the port to rise, sampled on the falling edge as the
+    // monitor does. Returns the rising edge that launched the first preamble byte, 0 for none.
+    task automatic wait_tx_start(int port, longint limit_ps, output longint start_ps);
+      start_ps = 0;
+      while ($time < limit_ps) begin
+        @(negedge env.gmii[port].tx_clk);
+        if (env.gmii[port].tx_en === 1'b1) begin
+          start_ps = env.gmii[port].tx_edge_ps;
+          return;
+        end
+      end
+    endtask
   endclass
 
 endpackage

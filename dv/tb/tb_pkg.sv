@@ -343,6 +343,13 @@ package tb_pkg;
     return frame_sa == sa && get16(frame, 12) == 16'h892F && get16(frame, 16) == seq;
   endfunction
 
+  // Whether seen is expected whole, or with bad set a prefix of it
+  function automatic bit same_or_prefix(bytes_t seen, bytes_t expected, bit bad);
+    if (bad ? seen.size() > expected.size() : seen.size() != expected.size()) return 0;
+    foreach (seen[i]) if (seen[i] != expected[i]) return 0;
+    return 1;
+  endfunction
+
   function automatic void push_mac(ref bytes_t data, input bit [47:0] mac);
     for (int i = 5; i >= 0; i--) data.push_back(mac[8*i+:8]);
   endfunction

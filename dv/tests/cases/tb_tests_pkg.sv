@@ -105,6 +105,8 @@ package tb_tests_pkg;
   `include "test_tx_reset_short_burst.svh"
   `include "test_cut_disable_clear.svh"
   `include "test_cut_tx_reset_tail.svh"
+  `include "test_cut_second_disable.svh"
+  `include "test_cut_second_tx_reset.svh"
 
   function automatic tb_test create_test(string name);
     case (name)
@@ -547,6 +549,14 @@ package tb_tests_pkg;
       end
       "cut_tx_reset_tail": begin
         test_cut_tx_reset_tail test = new();
+        return test;
+      end
+      "cut_second_disable": begin
+        test_cut_second_disable test = new();
+        return test;
+      end
+      "cut_second_tx_reset": begin
+        test_cut_second_tx_reset test = new();
         return test;
       end
       default: return null;

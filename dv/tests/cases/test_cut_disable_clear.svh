@@ -37,26 +37,6 @@ class test_cut_disable_clear extends tb_test;
     return get_sa(frame) == key_sa && get16(frame, 12) == 16'h892F && get16(frame, 16) == key_seq;
   endfunction
 
-  // Whether seen is expected whole, or with bad set a prefix of it
-  function automatic bit same_or_prefix(bytes_t seen, bytes_t expected, bit bad);
-    if (bad ? seen.size() > expected.size() : seen.size() != expected.size()) return 0;
-    foreach (seen[i]) if (seen[i] != expected[i]) return 0;
-    return 1;
-  endfunction
-
-  // Waits at most limit_ps for tx_en of the port to rise, sampled on the falling edge as the
-  // monitor does. Returns the rising edge that launched the first preamble byte, 0 for none.
-  task automatic wait_tx_start(int port, longint limit_ps, output longint start_ps);
-    start_ps = 0;
-    while ($time < limit_ps) begin
-      @(negedge env.gmii[port].tx_clk);
-      if (env.gmii[port].tx_en === 1'b1) begin
-        start_ps = env.gmii[port].tx_edge_ps;
-        return;
-      end
-    end
-  endtask
-
   task automatic read_counts(int egress, output bit [31:0] counts[5]);
     env.reg_read(port_counter(egress, CNT_TX_FRAMES), counts[0]);
     env.reg_read(port_counter(egress, CNT_TX_BAD), counts[1]);
