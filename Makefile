@@ -101,6 +101,7 @@ $(BUILD)/murphi/%.ok: dv/murphi/%.m
 # failed, undecided or broken proof and an unreached cover all fail.
 FORMAL_RUNS := dup_once:dup/fv_dup_once:bmc dup_cover:dup/fv_dup_once:cover \
                own_frame:own/fv_own_frame:prove own_cover:own/fv_own_frame:cover \
+               cut_key:own/fv_own_frame:cut_key \
                fifo_mem:fifo/fv_fifo:mem fifo_reg:fifo/fv_fifo:reg fifo_cover:fifo/fv_fifo:cover \
                nt_unique:nt/fv_node_table:prove nt_cover:nt/fv_node_table:cover \
                cell_alloc:cell/fv_cell_alloc:bmc cell_cover:cell/fv_cell_alloc:cover \

@@ -23,14 +23,26 @@
 #
 # The property is checked at the reservation, so a marked frame is never
 # reserved for A or B, and so never enqueued there.
+#
+# The cut_key task proves, under the same assumptions, that a cut-through claim
+# of a ring port in the hold stage never takes a key that its slot (while
+# taken), an own entry of its tail queue or its clear register still holds.
+# The proof is unbounded, by k-induction of depth 2. The task defines
+# FV_CUT_KEY, which swaps the own-mark lemmas for lemmas on the cut-through copy
+# between its header decision and its claim. The cover task also reaches a
+# cut-through claim on each ring port and a header decision of A that meets an
+# owed key.
 
 [tasks]
 prove
 cover
+cut_key
 
 [options]
 prove: mode prove
 prove: depth 2
+cut_key: mode prove
+cut_key: depth 2
 cover: mode cover
 cover: depth 12
 # the witness files of the cover traces are kept, VCD output takes minutes here
@@ -40,7 +52,8 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS --top fv_own_frame bnt_pkg.sv bnt_ptp_pkg.sv bnt_cfg_pkg.sv bnt_fwd_pkg.sv bnt_fifo.sv bnt_addr_filter.sv bnt_proxy_table.sv bnt_fwd_port.sv bnt_fwd_hold.sv bnt_fwd_commit.sv bnt_fwd.sv fv_own_frame.sv
+~cut_key: read_slang -DSYNTHESIS --top fv_own_frame bnt_pkg.sv bnt_ptp_pkg.sv bnt_cfg_pkg.sv bnt_fwd_pkg.sv bnt_fifo.sv bnt_addr_filter.sv bnt_proxy_table.sv bnt_fwd_port.sv bnt_fwd_hold.sv bnt_fwd_commit.sv bnt_fwd.sv fv_own_frame.sv
+cut_key: read_slang -DSYNTHESIS -DFV_CUT_KEY --top fv_own_frame bnt_pkg.sv bnt_ptp_pkg.sv bnt_cfg_pkg.sv bnt_fwd_pkg.sv bnt_fifo.sv bnt_addr_filter.sv bnt_proxy_table.sv bnt_fwd_port.sv bnt_fwd_hold.sv bnt_fwd_commit.sv bnt_fwd.sv fv_own_frame.sv
 prep -top fv_own_frame
 
 [files]

@@ -319,24 +319,87 @@ module fv_own_frame
   end
 
   // ---------------------------------------------------------------------------
-  // PROPERTY
+  // PROPERTIES
   // ---------------------------------------------------------------------------
+  // The cut_key task defines FV_CUT_KEY, which swaps the own-frame property and
+  // its lemmas for the cut-through key of the hold stage. Proved together, the
+  // two sets took the induction from under a minute to about four.
   logic ring_reserve;
 
   assign ring_reserve = rsv_valid && ((rsv_req.port == PORT_A) || (rsv_req.port == PORT_B));
 
+`ifndef FV_CUT_KEY
   always_comb begin
     if (rst_n) begin
       assert (!(ring_reserve && rsv_req.desc.handle[MARK]));
     end
   end
+`endif
 
   // ---------------------------------------------------------------------------
   // INDUCTION INVARIANTS
   // ---------------------------------------------------------------------------
+  // Each lemma is proved along with the property of its task.
+
+  // Ingress ports
+  for (genvar p = 0; p < NUM_INGRESS; p++) begin : g_port_lemma
+    logic [COUNT_W-1:0] started;
+    logic [COUNT_W-1:0] decided;
+
+    assign started = u_fwd.g_port[p].u_port.start_ptr_r - u_fwd.g_port[p].u_port.eof_ptr_r;
+    assign decided = u_fwd.g_port[p].u_port.hdr_ptr_r - u_fwd.g_port[p].u_port.eof_ptr_r;
+
+    always_comb begin
+      if (rst_n) begin
+        assert (started <= COUNT_W'(CTX_DEPTH));
+        assert ((COUNT_W + 1)'(decided) + (COUNT_W + 1)'(u_fwd.g_port[p].u_port.hdr_valid_r)
+                <= (COUNT_W + 1)'(started));
+        if (p >= NUM_RING) begin
+          assert (!u_fwd.g_port[p].u_port.o_cut_valid);
+        end
+      end
+    end
+  end
+
+  // Result queue and hold slots
+  logic [NUM_RING-1:0][RES_DEPTH-1:0] res_hold;  // queued copies that own a hold slot
+  logic [RES_DEPTH-1:0][RES_W-1:0]    res_behind;
+
+  for (genvar e = 0; e < RES_DEPTH; e++) begin : g_res
+    assign res_behind[e] = RES_W'(e) - u_fwd.u_commit.res_rd_r;
+  end
+
+  always_comb begin
+    res_hold = '0;
+    for (int e = 0; e < RES_DEPTH; e++) begin
+      if (((RES_W + 1)'(res_behind[e]) < u_fwd.u_commit.res_count_r)
+          && u_fwd.u_commit.res_r[e].is_copy && u_fwd.u_commit.res_r[e].hold) begin
+        res_hold[u_fwd.u_commit.res_r[e].dup_bit==BIT_FWD_B][e] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert ((RES_W + 2)'(u_fwd.u_commit.res_count_r) + (RES_W + 2)'(u_fwd.u_commit.d_valid_r)
+              <= (RES_W + 2)'(RES_DEPTH));
+      assert (u_fwd.u_commit.res_wr_r == u_fwd.u_commit.res_rd_r
+              + RES_W'(u_fwd.u_commit.res_count_r));
+      for (int p = 0; p < NUM_RING; p++) begin
+        assert (u_fwd.u_commit.u_hold.hold_state_r[p]
+                inside {HOLD_FREE, HOLD_CLAIMED, HOLD_PARKED});
+        assert ($countones(res_hold[p]) <= 1);
+        if (res_hold[p] != '0) begin
+          assert (u_fwd.u_commit.u_hold.hold_state_r[p] == HOLD_CLAIMED);
+        end
+      end
+    end
+  end
+
+`ifndef FV_CUT_KEY
+  // OWN MARK
   // Every place that can hold a copy between the header decision and the
-  // reservation holds no forward copy of a marked frame. These lemmas make the
-  // property inductive, and each is proved with it.
+  // reservation holds no forward copy of a marked frame.
   function automatic logic bad_copy(input copy_t copy);
     bad_copy = copy.valid && copy.req.desc.handle[MARK]
         && ((copy.req.port == PORT_A) || (copy.req.port == PORT_B) || (copy.dup_bit != BIT_DELIV));
@@ -346,14 +409,11 @@ module fv_own_frame
     bad_event = bad_copy(item.copy[0]) || bad_copy(item.copy[1]);
   endfunction
 
-  // Ingress ports
-  for (genvar p = 0; p < NUM_INGRESS; p++) begin : g_port_lemma
-    logic       [  COUNT_W-1:0]            started;
+  for (genvar p = 0; p < NUM_INGRESS; p++) begin : g_mark_lemma
     logic       [  COUNT_W-1:0]            decided;
     frame_ctx_t [CTX_DEPTH-1:0]            ctx;
     logic       [CTX_DEPTH-1:0][CTX_W-1:0] behind;  // slot distance from the oldest open frame
 
-    assign started = u_fwd.g_port[p].u_port.start_ptr_r - u_fwd.g_port[p].u_port.eof_ptr_r;
     assign decided = u_fwd.g_port[p].u_port.hdr_ptr_r - u_fwd.g_port[p].u_port.eof_ptr_r;
     assign ctx     = u_fwd.g_port[p].u_port.ctx_r;
 
@@ -363,9 +423,6 @@ module fv_own_frame
 
     always_comb begin
       if (rst_n) begin
-        assert (started <= COUNT_W'(CTX_DEPTH));
-        assert ((COUNT_W + 1)'(decided) + (COUNT_W + 1)'(u_fwd.g_port[p].u_port.hdr_valid_r)
-                <= (COUNT_W + 1)'(started));
         if (u_fwd.g_port[p].u_port.o_cut_valid) begin
           assert (!bad_event(u_fwd.g_port[p].u_port.o_cut_event));
         end
@@ -378,9 +435,6 @@ module fv_own_frame
           end else if (COUNT_W'(behind[k]) < decided) begin
             assert (!ctx[k].handle[MARK] || ctx[k].drop || !ctx[k].fwd_ok);
           end
-        end
-        if (p >= NUM_RING) begin
-          assert (!u_fwd.g_port[p].u_port.o_cut_valid);
         end
       end
     end
@@ -404,24 +458,7 @@ module fv_own_frame
     end
   end
 
-  // Park register, clock model and commit stages
-  logic [NUM_RING-1:0][RES_DEPTH-1:0] res_hold;  // queued copies that own a hold slot
-  logic [RES_DEPTH-1:0][RES_W-1:0]    res_behind;
-
-  for (genvar e = 0; e < RES_DEPTH; e++) begin : g_res
-    assign res_behind[e] = RES_W'(e) - u_fwd.u_commit.res_rd_r;
-  end
-
-  always_comb begin
-    res_hold = '0;
-    for (int e = 0; e < RES_DEPTH; e++) begin
-      if (((RES_W + 1)'(res_behind[e]) < u_fwd.u_commit.res_count_r)
-          && u_fwd.u_commit.res_r[e].is_copy && u_fwd.u_commit.res_r[e].hold) begin
-        res_hold[u_fwd.u_commit.res_r[e].dup_bit==BIT_FWD_B][e] = 1'b1;
-      end
-    end
-  end
-
+  // Park register, clock model, commit stages and hold slots
   always_comb begin
     if (rst_n) begin
       if (park_valid) begin
@@ -439,18 +476,6 @@ module fv_own_frame
                       || (u_fwd.u_commit.d_req_r.port == PORT_B)
                       || (u_fwd.u_commit.d_dup_bit_r != BIT_DELIV))));
       end
-      assert ((RES_W + 2)'(u_fwd.u_commit.res_count_r) + (RES_W + 2)'(u_fwd.u_commit.d_valid_r)
-              <= (RES_W + 2)'(RES_DEPTH));
-      assert (u_fwd.u_commit.res_wr_r == u_fwd.u_commit.res_rd_r
-              + RES_W'(u_fwd.u_commit.res_count_r));
-      for (int p = 0; p < NUM_RING; p++) begin
-        assert (u_fwd.u_commit.u_hold.hold_state_r[p]
-                inside {HOLD_FREE, HOLD_CLAIMED, HOLD_PARKED});
-        assert ($countones(res_hold[p]) <= 1);
-        if (res_hold[p] != '0) begin
-          assert (u_fwd.u_commit.u_hold.hold_state_r[p] == HOLD_CLAIMED);
-        end
-      end
       for (int p = 0; p < NUM_RING; p++) begin
         if (u_fwd.u_commit.u_hold.hold_state_r[p] != HOLD_FREE) begin
           assert (!u_fwd.u_commit.u_hold.hold_req_r[p].desc.handle[MARK]);
@@ -458,9 +483,171 @@ module fv_own_frame
       end
     end
   end
+`else
+  // CUT-THROUGH KEY
+  // A cut-through claim of a ring port takes a key that neither its slot (while
+  // taken), an own tail entry nor its clear register still holds.
+  localparam int TAIL_DEPTH = 2;  // tail queue of bnt_fwd_hold
+  localparam int TAIL_W = $clog2(TAIL_DEPTH + 1);
 
-  // Reachability: a frame from each ring port reserved for the other, and an
-  // own frame decided on each
+  function automatic logic key_owed(
+      input logic clear_valid, input logic [KEY_W-1:0] clear_key, input logic [TAIL_W-1:0] count,
+      input logic [TAIL_DEPTH-1:0] own, input logic [TAIL_DEPTH-1:0][KEY_W-1:0] tail_key,
+      input logic [KEY_W-1:0] key);
+    key_owed = clear_valid && (clear_key == key);
+    for (int k = 0; k < TAIL_DEPTH; k++) begin
+      key_owed |= (TAIL_W'(k) < count) && own[k] && (tail_key[k] == key);
+    end
+  endfunction
+
+  function automatic logic cut_copy(input copy_t copy);
+    cut_copy = copy.valid && copy.req.desc.cut;
+  endfunction
+
+  function automatic logic ring_cut(input port_e port, input dup_bit_e dup_bit);
+    ring_cut = ((port == PORT_A) && (dup_bit == BIT_FWD_A))
+        || ((port == PORT_B) && (dup_bit == BIT_FWD_B));
+  endfunction
+
+  logic [    NUM_RING-1:0]                             claim;
+  logic [    NUM_RING-1:0]                             slot_busy;
+  logic [    NUM_RING-1:0][     KEY_W-1:0]             slot_key;
+  logic [    NUM_RING-1:0]                             clear_valid;
+  logic [    NUM_RING-1:0][     KEY_W-1:0]             clear_key;
+  logic [    NUM_RING-1:0][    TAIL_W-1:0]             tail_count;
+  logic [    NUM_RING-1:0][TAIL_DEPTH-1:0]             tail_own;
+  logic [    NUM_RING-1:0][TAIL_DEPTH-1:0][KEY_W-1:0] tail_key;
+  logic [       KEY_W-1:0]                             claim_key;
+
+  for (genvar p = 0; p < NUM_RING; p++) begin : g_hold
+    assign claim[p]       = u_fwd.u_commit.u_hold.cut_claim[p];
+    assign slot_busy[p]   = u_fwd.u_commit.u_hold.cut_busy[p];
+    assign slot_key[p]    = u_fwd.u_commit.u_hold.cut_key_r[p];
+    assign clear_valid[p] = u_fwd.u_commit.u_hold.clear_valid_r[p];
+    assign clear_key[p]   = {u_fwd.u_commit.u_hold.clear_sa_r[p], u_fwd.u_commit.u_hold.clear_seq_r[p]};
+    assign tail_count[p]  = u_fwd.u_commit.u_hold.tail_count_r[p];
+    assign tail_own[p]    = u_fwd.u_commit.u_hold.tail_own_r[p];
+    assign tail_key[p]    = u_fwd.u_commit.u_hold.tail_key_r[p];
+  end
+
+  assign claim_key = u_fwd.u_commit.u_hold.i_key;
+
+  for (genvar p = 0; p < NUM_RING; p++) begin : g_cut_key
+    always_comb begin
+      if (rst_n && claim[p]) begin
+        assert (!(slot_busy[p] && (slot_key[p] == claim_key)));
+        assert (!key_owed(clear_valid[p], clear_key[p], tail_count[p], tail_own[p], tail_key[p],
+                          claim_key));
+      end
+    end
+  end
+
+  // Only the cut-through event of A or B carries a cut copy, as its only copy.
+  always_comb begin
+    if (rst_n) begin
+      if (u_fwd.u_commit.issue_valid_r) begin
+        assert (!cut_copy(u_fwd.u_commit.issue_r.copy[1]));
+        if (cut_copy(u_fwd.u_commit.issue_r.copy[0])) begin
+          assert (ring_cut(u_fwd.u_commit.issue_r.copy[0].req.port, u_fwd.u_commit.issue_r.copy[0].dup_bit));
+          assert (!u_fwd.u_commit.issue_r.copy[1].valid && !u_fwd.u_commit.issue_r.frame_end
+                  && !u_fwd.u_commit.issue_r.fixed_valid && (u_fwd.u_commit.sent_r == '0));
+        end
+      end
+      if (u_fwd.u_commit.d_valid_r && u_fwd.u_commit.d_copy_r && u_fwd.u_commit.d_req_r.desc.cut) begin
+        assert (ring_cut(u_fwd.u_commit.d_req_r.port, u_fwd.u_commit.d_dup_bit_r));
+      end
+      if (park_valid) begin
+        assert (!cut_copy(park_event.copy[0]) && !cut_copy(park_event.copy[1]));
+      end
+      if (held_r) begin
+        assert (!cut_copy(held_event_r.copy[0]) && !cut_copy(held_event_r.copy[1]));
+      end
+      for (int p = 0; p < NUM_RING; p++) begin
+        if (u_fwd.u_commit.u_hold.hold_state_r[p] != HOLD_FREE) begin
+          assert (!u_fwd.u_commit.u_hold.hold_req_r[p].desc.cut);
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_INGRESS; p++) begin : g_end_lemma
+    always_comb begin
+      if (rst_n && u_fwd.g_port[p].u_port.o_eof_valid) begin
+        assert (!cut_copy(u_fwd.g_port[p].u_port.o_eof_event.copy[0])
+                && !cut_copy(u_fwd.g_port[p].u_port.o_eof_event.copy[1]));
+      end
+    end
+  end
+
+  // A cut-through copy for each egress waits in its ingress port, in the issue
+  // stage or in the reservation stage, one at a time. Wherever it is, the slot
+  // is free and its key is not owed. Once claimed it is the only cut copy of
+  // its egress in the result queue.
+  for (genvar p = 0; p < NUM_RING; p++) begin : g_cut_lemma
+    localparam int IN = 1 - p;  // ingress that cuts through to egress p
+    localparam dup_bit_e BIT = (p == 0) ? BIT_FWD_A : BIT_FWD_B;
+
+    logic                 wait_cut;
+    logic                 issue_cut;
+    logic                 stage_cut;
+    event_t               wait_event;
+    logic [    KEY_W-1:0] wait_key;
+    logic [    KEY_W-1:0] issue_key;
+    logic [    KEY_W-1:0] stage_key;
+    logic [RES_DEPTH-1:0] res_cut;
+
+    assign wait_cut   = u_fwd.g_port[IN].u_port.o_cut_valid;
+    assign wait_event = u_fwd.g_port[IN].u_port.o_cut_event;
+    assign issue_cut  = u_fwd.u_commit.issue_cut[p];
+    assign stage_cut  = u_fwd.u_commit.d_cut[p];
+    assign wait_key   = {wait_event.sa, wait_event.seq};
+    assign issue_key  = {u_fwd.u_commit.issue_r.sa, u_fwd.u_commit.issue_r.seq};
+    assign stage_key  = {u_fwd.u_commit.d_sa_r, u_fwd.u_commit.d_seq_r};
+
+    // The hold stage tells the egress of a queued copy by its bit alone.
+    always_comb begin
+      res_cut = '0;
+      for (int e = 0; e < RES_DEPTH; e++) begin
+        res_cut[e] = ((RES_W + 1)'(res_behind[e]) < u_fwd.u_commit.res_count_r)
+            && u_fwd.u_commit.res_r[e].is_copy && u_fwd.u_commit.res_r[e].cut
+            && (u_fwd.u_commit.res_r[e].dup_bit != BIT_DELIV)
+            && ((u_fwd.u_commit.res_r[e].dup_bit == BIT_FWD_B) == 1'(p));
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        assert ($countones(res_cut) == 32'(u_fwd.u_commit.u_hold.cut_claim_r[p]));
+        assert (32'(wait_cut) + 32'(issue_cut) + 32'(stage_cut) <= 1);
+        if (wait_cut) begin
+          assert (!slot_busy[p]);
+          assert (wait_event.copy[0].valid && wait_event.copy[0].req.desc.cut
+                  && (wait_event.copy[0].req.port == port_e'(p)) && (wait_event.copy[0].dup_bit == BIT));
+          assert (!wait_event.copy[1].valid && !wait_event.frame_end && !wait_event.fixed_valid);
+          assert (!key_owed(clear_valid[p], clear_key[p], tail_count[p], tail_own[p], tail_key[p],
+                            wait_key));
+        end
+        if (issue_cut) begin
+          assert (!slot_busy[p] && (u_fwd.u_commit.issue_r.copy[0].dup_bit == BIT));
+          assert (!key_owed(clear_valid[p], clear_key[p], tail_count[p], tail_own[p], tail_key[p],
+                            issue_key));
+        end
+        if (stage_cut) begin
+          assert (!slot_busy[p] && (u_fwd.u_commit.d_dup_bit_r == BIT));
+          assert (!key_owed(clear_valid[p], clear_key[p], tail_count[p], tail_own[p], tail_key[p],
+                            stage_key));
+        end
+      end
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // COVER
+  // ---------------------------------------------------------------------------
+  // A frame from each ring port reserved for the other, an own frame decided on
+  // each, a cut-through claim on each and a header decision that meets an owed
+  // key
   always_comb begin
     if (rst_n) begin
       cover (ring_reserve && (rsv_req.desc.in_port == PORT_A));
@@ -469,6 +656,9 @@ module fv_own_frame
       cover (decide_r[PORT_B] && decide_mark[PORT_B] && (status.mode_active == MODE_HSR_SAN)
              && (sa_r[PORT_B] != i_cfg.own_mac));
       cover (enq_commit);
+      cover (u_fwd.u_commit.u_hold.cut_claim[PORT_A]);
+      cover (u_fwd.u_commit.u_hold.cut_claim[PORT_B]);
+      cover (u_fwd.g_port[PORT_A].u_port.hdr_fire && u_fwd.key_owed_in[PORT_A]);
     end
   end
 
