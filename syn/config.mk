@@ -45,6 +45,9 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # TIMING REPAIR
 # Hold is repaired with 60 ps to spare, because detailed routing takes back some
-# 35 ps on port paths at the fast corner.
+# 35 ps on port paths at the fast corner. Every repair before routing also keeps
+# 80 ps of setup in hand, because routing took back 64 ps at the slow corner on an
+# interlink input path that hold buffers had brought close to zero.
 export HOLD_SLACK_MARGIN = 60
+export SETUP_SLACK_MARGIN = 80
 export POST_CTS_TCL      = $(DESIGN_DIR)/hold_repair.tcl

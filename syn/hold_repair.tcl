@@ -6,6 +6,7 @@
 # error after its buffers are in, and the next pass starts from the larger count. Any
 # hold left after four passes is failed by check_layout.py.
 set margin $::env(HOLD_SLACK_MARGIN)
+set setup_margin $::env(SETUP_SLACK_MARGIN)
 
 # TIMESTAMP TOGGLES
 # The stock repair before this file pads each SFD and transmit start toggle up to the
@@ -30,7 +31,8 @@ if {[llength $stamp_nets] > 0} {
   set_dont_touch [get_nets [lsort -unique $stamp_nets]]
 }
 for {set pass 0} {$pass < 4 && [sta::worst_slack_cmd min] < [sta::time_ui_sta $margin]} {incr pass} {
-  if {[catch {repair_timing -hold -hold_margin $margin -max_buffer_percent 100} message]} {
+  if {[catch {repair_timing -hold -hold_margin $margin -setup_margin $setup_margin \
+      -max_buffer_percent 100} message]} {
     puts "hold repair pass $pass: $message"
     continue
   }
