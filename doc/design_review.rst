@@ -47,7 +47,8 @@ DR-74 was found on the RTL by a probe of the node. Its fix, the verdict of
 the MAC on each cut-through copy with the tail reports behind it, was then
 reviewed by a designer who worked cases through the changed RTL and the
 changed section (Cut-through and store-and-forward). That review found
-DR-75 and DR-76, and the transmit path testbench found DR-75 too.
+DR-75 and DR-76, and the transmit path testbench found DR-75 too. DR-77
+was found on the RTL after that review.
 
 Each row names the tests, models and runs of the Bitternut-HSR test plan
 that cover it, by the names used there. A name marked planned has no test
@@ -745,3 +746,18 @@ yet.
      - none in the test list. A testbench of the hold unit alone showed the
        fault and the fix, and the node tests reach the case only in a
        window of a few byte times
+   * - DR-77
+     - Two frames of one key came into B back to back, and the first was
+       cut through to the idle A. Its good end report freed the key slot
+       while the MAC still sent it, so the second was cut through too, and
+       its test-and-set at the header decision found the first copy's bit
+       set and discarded it. A port disable or a transmit reset of A in the
+       last bytes of the first copy then ended that copy bad, and its clear
+       came too late. No copy of the key left A whole.
+     - high
+     - A header decision does not cut through while its key waits in the
+       tail queue or the clear register of the egress. The copy goes
+       store-and-forward and waits under the hold rule for the verdict of
+       the earlier copy.
+     - ``cut_second_disable``, ``cut_second_tx_reset``, the assertion
+       ``a_cut_key_not_owed`` of ``bnt_fwd_hold``

@@ -97,9 +97,10 @@ while a cut-through copy of the same key is still being sent on that port,
 waits for the end of that copy. If the cut-through copy ends bad (and clears
 the bit), the held copy test-and-sets again and is queued store-and-forward.
 If it ends good, the held copy is discarded. The forwarding unit can tell
-this case apart without new table state, because a port sends at most one
-cut-through copy at a time and its key comes back with the cut end. One held
-copy per port was always enough. With the hold, every check passes.
+this case apart without new table state, because it keeps the key of every
+cut-through copy of a port that is still being sent or still owes its
+verdict, and a copy of such a key is never cut through. One held copy per
+port was always enough. With the hold, every check passes.
 
 The hold is a change to the forwarding rules, not to ``bnt_dup``. The
 specification now states it as the hold rule and no longer lists the limit.

@@ -486,13 +486,24 @@ Cut-through and store-and-forward
 ---------------------------------
 
 Only ring-to-ring copies in the HSR modes are cut-through. A forwarded copy
-is cut-through when, at the header decision, the egress port is idle
-(nothing queued, nothing being sent, its transmit crossing active, and the
-end of its previous cut-through copy reported) and both ring ports run at
-the same speed. It test-and-sets its forwarded bit at the
-decision and is enqueued at once. Every other copy is store-and-forward. At
-the frame end, if the frame is good, it test-and-sets its bit and is
-enqueued when the bit was clear and its queue admits it.
+is cut-through when, at the header decision, the egress port is idle, both
+ring ports run at the same speed, and the key {SA, sequence number} of the
+frame is not in progress on the egress port (see the hold rule below). The
+port is idle when nothing is queued for it, its queue is not reading a copy
+into the transmit path, its transmit crossing is active and the end of its
+previous cut-through copy has been reported. The MAC may still be sending
+that copy.
+
+A copy whose key is in progress is store-and-forward because its
+test-and-set at the decision would find the bit of the earlier copy set
+while that copy still waits for its verdict. The copy would be discarded,
+and if the earlier copy then ended bad, the frame would never leave the
+port. As a store-and-forward copy it waits under the hold rule instead.
+
+A cut-through copy test-and-sets its forwarded bit at the decision and is
+enqueued at once. Every other copy is store-and-forward. At the frame end,
+if the frame is good, it test-and-sets its bit and is enqueued when the bit
+was clear and its queue admits it.
 
 An event message that holds a context entry is not cut through at 10 Mb/s.
 Its copy holds back the words from word 2 on until the entry is ready, which
@@ -511,13 +522,24 @@ interlink, can still use that port.
 
 Hold rule
   A store-and-forward copy or an injection whose test-and-set finds its
-  forwarded bit set, while a cut-through copy of the same key {SA, sequence
-  number} is still being sent on that egress port, waits for that copy to
-  end. If the cut-through copy ends bad, the waiting copy test-and-sets its
-  bit again and is enqueued if the bit is then clear. If it ends good, the
-  waiting copy is dropped and counts DUP_FWD_DISCARD. An egress port sends
-  at most one cut-through copy at a time, so at most one key per port is in
-  progress and the rule needs no table state.
+  forwarded bit set while its key is in progress on that egress port waits
+  until the key is no longer in progress there, and then test-and-sets its
+  bit again. If the earlier cut-through copy ended bad, its clear has been
+  made, and the waiting copy is enqueued if the bit is then clear. If it
+  ended good, the bit is still set, and the waiting copy is dropped and
+  counts DUP_FWD_DISCARD. A key is in progress on a port while the port
+  holds it in one of these places:
+
+  - the key slot, which holds the key of the cut-through copy being sent,
+  - the tail queue of two entries, which holds the keys of copies whose
+    end report was good until the MAC gives their verdicts,
+  - the clear register, which holds the key of a copy that left bad until
+    its clear has been passed to the duplicate table.
+
+  Because a key in progress is never cut through again (see above), a later
+  copy of that key to the port always falls under this rule. The keys are
+  kept in these registers of each port, and the rule needs no state in the
+  duplicate table.
 
 Without the hold, a RedBox that dies in mid-frame can make its twin lose
 the frame. The twin cuts the dying copy through, its own good copy finds the
@@ -552,8 +574,8 @@ follows one still in the FIFO.
 The end report is bad when the last word is bad or when the verdict has
 already come (it is then always bad). An end report that comes before the
 verdict is open, and the verdict follows it as a tail report. A good end
-report frees the slot at once, so the next copy can be cut through while the
-MAC still sends this one. Its key then waits in a queue of two per port until
+report frees the slot at once, so a copy of another key can be cut through
+while the MAC still sends this one. Its key then waits in the tail queue until
 the tail report. A bad tail report clears the forwarded bit, and the entry
 leaves the queue only once that clear is queued, so a copy waiting under the
 hold rule for that key tests again only after it. A good tail report releases
@@ -1398,14 +1420,25 @@ the patch word leaves. A copy owing its report keeps the first word of the
 next copy back, so each transmit path owes at most one report at a time,
 and the MAC's start and drop events are matched to copies in order. A copy
 the MAC drops before its start (port disabled or flushing) gives no
-report and leaves unpatched. If the port is disabled after the first word
-of a copy reached the MAC, the MAC ends that frame with a bad end word, so
-it leaves with an inverted FCS and ``tx_er`` instead of running on into the
-next frame, and the copy is let go unpatched. This holds for a disable of
-any length. When the enable is back before the next word of the frame, the
-bad end word still takes the place of that word, because the patch has
-already let the copy go. Such a copy still gives its report, with
-``two_step`` set only if it had read its entry before the disable.
+report and leaves unpatched. If the port is disabled after the MAC took
+the first word of a copy and before it took the last one, the MAC writes a
+bad end word in place of the next word, so the copy leaves with an inverted
+FCS and ``tx_er`` instead of running on into the next frame, and it is let
+go unpatched. This holds for a disable of any length. The bad end word takes
+the place of the next word even when the enable is back before that word
+comes, because the patch has already let the copy go. Such a copy still
+gives its report, with ``two_step`` set only if it had read its entry before
+the disable.
+
+Once the MAC holds the last word, only the sender can end the copy. The
+sender reads the enable through its two-flop synchronizer at the end of
+every data byte except the last byte of an end word that carries data, and
+ends the copy bad at the first read that finds the port disabled. A disable
+that reaches the sender after that byte leaves the copy whole. So can a
+disable shorter than one byte time (8, 80 or 800 ns at 1 Gb/s, 100 Mb/s or
+10 Mb/s), because it may fall between two reads, and at 100 Mb/s and 10 Mb/s
+the outcome then depends on the phase of the transmit clock. The MAC's
+verdict on a cut-through copy always matches what left the wire.
 
 Pulses
 ------

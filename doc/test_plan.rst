@@ -1086,8 +1086,8 @@ The CI tests are:
   standard errors by the same rule as at 1,000 frames;
 - the node tests of every area that run in under about a minute, and
   ``ptp_gm_interlink``, ``cut_both_ways``, ``tc_one_step_cut``,
-  ``node_stall``, ``pdelay_resp_drop`` and ``bmca_timeout`` from the longer
-  ones.
+  ``node_stall``, ``pdelay_resp_drop``, ``bmca_timeout``,
+  ``cut_second_disable`` and ``cut_second_tx_reset`` from the longer ones.
 
 The mutant rows are picked by ``dv/mutants/pick.py`` from the commit that
 the README names for the last full mutant run. When that commit is missing
@@ -1167,10 +1167,11 @@ was not run.
      - the whole node laid out from one config and the node's SDC, checked
        at both corners, at the GMII transmit pins and for the shift of the
        timestamp crossings, and the routed netlist proved equal to its RTL
-     - passed on commit 800c475: worst setup +43.6 ps at WC, worst hold
-       +32.4 ps at BC, crossing shifts -49.2 to +93.8 ps, 0 router DRC, and
-       the routed netlist proved equal to its RTL in 105 s. ``make
-       pnr-units`` was not run on this RTL
+     - passed on commit 8d10c2f: worst setup +59.6 ps at WC, worst hold
+       +10.1 ps at BC, crossing shifts -57.9 to +91.4 ps, 0 router DRC, and
+       the routed netlist proved equal to its RTL in 153 s. The first
+       layout of this RTL, before the setup margin of the repairs, missed
+       setup at WC by 63.9 ps. ``make pnr-units`` was not run on this RTL
    * - ``make gate`` run ``danh_x``
      - the synthesized netlist from unknown registers through
        ``basic_danh`` with 2 random frames, every control output known in
@@ -1732,6 +1733,31 @@ Node
        later must leave the reset port good exactly once. Over each round
        TX_FRAMES and TX_TAIL_DROP of that port must each rise by 1, with no
        DUP_FWD_DISCARD
+   * - ``cut_second_disable``
+     - tb_node
+     - a 346-byte broadcast frame cut through from one ring port to the idle
+       other ring port, and 4 or 12 byte times behind it on the same ingress
+       a 100 to 159-byte frame with the same SA and sequence number. The
+       egress is disabled through PORT_CTRL for 4 core cycles at an instant
+       swept from 30 to 160 core cycles after the second SFD at 1 Gb/s
+       (about -700 to 850 at 100 Mb/s, three instants at 10 Mb/s), on both
+       ring egresses, 230 rounds. When the first copy leaves bad, TX_BAD
+       counts 1 and the second frame must leave exactly once, good, with no
+       DUP_FWD_DISCARD. When it leaves good (the disable came too late or
+       fell between two reads of the sender), the second frame must not
+       leave and DUP_FWD_DISCARD counts 1. Every group of the sweep must see both
+       outcomes
+   * - ``cut_second_tx_reset``
+     - tb_node
+     - the same two frames (the first 300 to 399 bytes), with a transmit
+       reset of two edges of the egress in place of the disable, first
+       sampled from 20 byte times (8 at 100 Mb/s) before the end of the
+       first copy to 2 edges after it, after the second frame's header
+       decision where the timing allows, on both ring egresses at 1 Gb/s
+       and 100 Mb/s with both gaps, 152 rounds. When the reset cuts the
+       first copy, TX_TAIL_DROP counts 1 and the second frame must leave
+       exactly once, good, with no DUP_FWD_DISCARD. When the copy left
+       whole, the second frame must not leave and DUP_FWD_DISCARD counts 1
    * - ``ingress_ts_1000``, ``ingress_ts_100``, ``ingress_ts_10``
      - tb_node
      - mean, spread and range of the ``m_tuser`` ingress time error per
