@@ -235,8 +235,10 @@ in simulation (see Assertions).
    * - ``fv_own_frame``
      - ``bnt_fwd`` whole, as built
      - no frame of the node's own or of a proxied source is reserved for
-       a ring port
-     - unbounded, k-induction of depth 2
+       a ring port, and no cut-through claim of a ring port takes a key
+       that its slot, an own tail entry or its clear register holds (task
+       ``cut_key``)
+     - unbounded, k-induction of depth 2, each property in its own task
    * - ``fv_fifo``
      - ``bnt_fifo``, four entries of two bits, both head options
      - every accepted word leaves once and in order, and the count and
@@ -307,6 +309,16 @@ The duplicate table proof stays bounded (see ``fv_dup_once``).
   on A, a proxied frame decided on B in HSR-SAN and a commit. With the
   proxy term taken out of the own-frame rule, a bounded run of the harness
   fails at cycle 13.
+
+  The task ``cut_key`` proves under the same assumptions that a ring port's
+  cut-through claim never takes a key still owed there. Its lemmas follow
+  the cut-through copy from the header decision through the issue and
+  reservation stages to its claim, and replace the mark lemmas, which
+  together with them took the induction from under a minute to about four.
+  The cover task also reaches a claim on each ring port and a header
+  decision of A that meets an owed key. On the forwarding engine before
+  the key check at the decision, a bounded run of the task fails at cycle
+  12.
 
 ``fv_fifo``
   One word, pushed at a free moment with a free value, is followed to the
@@ -993,7 +1005,7 @@ about two rows to every RTL file that had none (M55 to M104), 27 files in
 all. A row whose test is a listed known issue is planted but not run, and it
 is reported as pending until the test passes.
 
-The last run of every row was ``make mutants`` on commit 3d3426d of this
+The last run of every row was ``make mutants`` on commit 8d10c2f of this
 release. It gave the tally below. The rows counted equivalent were not
 proved again in that run (see `Release runs`_).
 
@@ -1160,9 +1172,9 @@ was not run.
      - see `Mutants`_
    * - ``make synth``
      - the whole node at the slow corner, 384 MHz
-     - met on commit 3d3426d, worst +57.0 ps on ``core_clk`` from the time
-       base's nanosecond wrap flag through the carry chain of its
-       adjustment sum (395,660 cells, 116,233 um2)
+     - met on commit 8d10c2f, worst +63.6 ps on ``core_clk`` from the
+       one-second wrap value of B's receive timestamp compensation through
+       the carry chain of its slew sum (397,111 cells, 116,334 um2)
    * - ``make pnr``
      - the whole node laid out from one config and the node's SDC, checked
        at both corners, at the GMII transmit pins and for the shift of the
@@ -1176,7 +1188,7 @@ was not run.
      - the synthesized netlist from unknown registers through
        ``basic_danh`` with 2 random frames, every control output known in
        every cycle after reset (``dv/gate/bnt_gate_known.sv``)
-     - passed on commit 3d3426d in 42 s
+     - passed on commit 8d10c2f in 303 s, beside the mutant run
    * - ``make gate`` run ``danh``
      - the synthesized netlist from a random two-state start through
        ``basic_danh``, the same self-checks

@@ -27,7 +27,9 @@ What is built and tested now:
   the sole-destination rule, link-local frames, an address filter that takes
   in the proxy node table in the RedBox modes, and a 64-entry proxy node table.
 - Cut-through ring-to-ring forwarding on an idle egress of the same speed,
-  store-and-forward otherwise, with a writer stall timeout per ingress speed.
+  store-and-forward otherwise and for a key whose earlier cut-through copy
+  on that egress still owes the MAC's verdict, with a writer stall timeout
+  per ingress speed.
 - A 4,096-entry, four-way skewed duplicate-discard table with a same-set
   bypass, aging, a background scrub and a flush on reset and mode change.
 - A 64 KiB shared frame buffer in 128-byte cells with a fixed 8-slot access
@@ -112,7 +114,7 @@ make regress
 `make ci` runs the lint and the synthesis lint, and then, in one parallel
 make with the longest runs first, the tests named in `dv/tests/ci.list`, every
 formal task and the mutant rows whose RTL file changed since the last full
-mutant run. The last full mutant run was on commit 3d3426d. `dv/mutants/pick.py`
+mutant run. The last full mutant run was on commit 8d10c2f. `dv/mutants/pick.py`
 reads that sentence, and picks every row when the sentence or its commit is
 missing or when the mutant table changed since that commit. The CI tests are
 every unit testbench line, short runs of the ring, QuadBox and LAN tops, one
@@ -161,8 +163,8 @@ timed on 2 cores. The runs on 1fc0929 and 69dede4 took more than the 30
 minutes that CI may take on 8 cores, on machines shared with other runs. On
 69dede4 the wall times of the tests add up to 16,335 s, and on 8a8744a,
 with the machine to itself, to 6,832 s. The last full mutant run is
-`make mutants` on 3d3426d: 84 killed, 18 counted equivalent and 2 waived,
-in 14 minutes on 8 jobs. A landing that changes no RTL file and not the
+`make mutants` on 8d10c2f: 84 killed, 18 counted equivalent and 2 waived,
+in 18 minutes on 6 jobs beside a synthesis and a gate-level run. A landing that changes no RTL file and not the
 mutant table runs no mutant row. `make regress` has not yet run
 in one call, and the last runs of its parts are given in the test plan
 (Release runs).
@@ -185,12 +187,12 @@ The commands of the simulator and the synthesis and layout tools are in
 | Slave time error against the grandmaster model after lock, six nodes of the ring top, grandmasters behind two interlinks, peer delay on | within 30 ns (specification, Targets) plus 2 ns of uncorrected path error | max 2.98 ns time of day, 4.84 ns 1PPS and sampling pulse | `make test` (ring_clock_lock) |
 | One grandmaster per LAN in the PRP pair, the better one stopped | failover within the Announce receipt timeout (7.81 ms), within the bound while locked | LAN B's grandmaster followed 7.60 ms after the stop and locked at 7.64 ms, max 2.41 ns on LAN B's grandmaster | `make test` (lan_clock_failover) |
 | Time error with both paths against one path, same seeded error of plus or minus 20 ns per path | both paths smaller | standard deviation 6.140 ns with both paths, 10.811 ns with one (ratio 0.568, pooled over two nodes) | `make test` (lan_clock_jitter) |
-| Core clock at the slow corner, before layout | 384 MHz, no negative slack | met, worst +57.0 ps on `core_clk` (the time base's nanosecond wrap flag through the carry chain of its adjustment sum), +2,403 ps receive and +5,327 ps transmit clocks, on commit 3d3426d | `make synth` |
-| Whole node after layout, both corners | every net routed, no router DRC, no negative setup or hold slack, the shift of each SFD and transmit start crossing within plus or minus 150 ps (specification, Ingress timestamp error) | 0 DRC, 0 unrouted nets, worst setup +43.6 ps (WC) and +154.5 ps (BC), worst hold +89.0 ps (WC) and +32.4 ps (BC), GMII transmit hold window met by +638.3 / +56.6 ps at WC / BC, crossing shifts from -49.2 ps (BC) to +93.8 ps (WC), 678,761 cells on 140,405 um2, routed netlist proved equal to its RTL, on `800c475`, 111 s of synthesis, 564 s of layout and 105 s of proof | `make pnr` |
-| Full node | | 395,660 cells, 98,156 registers, 116 RAM and register file macros, 116,233 um2, on commit 3d3426d | `make synth` |
+| Core clock at the slow corner, before layout | 384 MHz, no negative slack | met, worst +63.6 ps on `core_clk` (the one-second wrap value of B's receive timestamp compensation through the carry chain of its slew sum), +2,403 ps receive and +5,327 ps transmit clocks, on commit 8d10c2f | `make synth` |
+| Whole node after layout, both corners | every net routed, no router DRC, no negative setup or hold slack, the shift of each SFD and transmit start crossing within plus or minus 150 ps (specification, Ingress timestamp error) | 0 DRC, 0 unrouted nets, worst setup +59.6 ps (WC) and +155.7 ps (BC), worst hold +83.4 ps (WC) and +10.1 ps (BC), GMII transmit hold window met by +624.0 / +46.3 ps at WC / BC, crossing shifts from -57.9 ps (BC) to +91.4 ps (WC), 684,663 cells on 140,503 um2, routed netlist proved equal to its RTL, on `8d10c2f`, 205 s of synthesis, 561 s of layout and 153 s of proof | `make pnr` |
+| Full node | | 397,111 cells, 98,156 registers, 116 RAM and register file macros, 116,334 um2, on commit 8d10c2f | `make synth` |
 | Line and branch coverage, and cover points | 90 % of the lines and of the branches of every RTL file, every cover point of the test plan | lines 99.1 % (3,334 of 3,365) and branches 97.2 % (1,952 of 2,008) in total over 86 runs on commit 5a67607; 5 file figures under 90 %; of 595 cover points 547 hit, 40 excluded with reasons and 8 open, each gap listed with its reason (see Known issues) | `make coverage` |
-| Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; all 14 tasks passed, 329 s on 8 cores shared with other runs | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); this release changed the files of M17, M22, M56, M65 and M73: the proofs of M56, M65 and M73 passed again on this RTL, those of M17 and M22 were not rerun on it (Known issues) | `make mutants` on 3d3426d, `make equiv` |
+| Formal proofs | proved, a bounded proof with its depth | no own frame to a ring port (unbounded, k-induction), FIFO order and count (unbounded, PDR), no node table set holding one MAC twice (unbounded, k-induction), no PTP context handed out while owned, held, reported against or awaited by a Follow_Up (unbounded, k-induction, under a write timing assumption that a 12-cycle bounded task checks), no cut-through claim on a key that its port still owes a verdict (unbounded, k-induction), one win per key in the duplicate table (bounded, 22 cycles, six requests), cell ownership of the allocator (bounded, 36 cycles, 16 cells), and their cover tasks; all 15 tasks passed, 165 s on 8 cores with nothing else running, on commit a0acc0b | `make formal` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 104 rows on this RTL: 84 killed, 18 counted equivalent from their proofs, 2 waived (M27, M69); this release changed the files of M17, M22, M56, M65 and M73: the proofs of M56, M65 and M73 passed again on this RTL, those of M17 and M22 were not rerun on it (Known issues); the last change of the forwarding engine touched only files of killed rows and of the waived M69, whose waiver still holds | `make mutants` on 8d10c2f, `make equiv` |
 
 ## Known issues
 
@@ -216,8 +218,12 @@ reason. None of them makes `make test` fail.
 - IRQ_STATUS.ADM_DROP (bit 3) is raised from the pins in no top-level test,
   because no traffic within the allowance for frames in flight drops a frame
   at admission. Only the buffer testbench drives `o_adm_drop`.
-- The hold rule keeps one parked copy per ring port. A second copy of the
-  same key for the same port while the slot is in use is discarded.
+- The hold rule keeps one parked copy per ring port. A copy that needs the
+  slot while it is in use is discarded at its test. A copy whose key still
+  owes the verdict of an earlier cut-through copy on that port parks there
+  too, for up to the verdict's delay (about 0.9 us at 1 Gb/s, 90 us at
+  10 Mb/s), so a duplicate from the same ring port can keep the slot from
+  another key in that time. Found by reasoning, not by a run.
 - A core reset empties the duplicate table, so a node whose injections carry
   another node's SA (a QuadBox or RedBox half) forwards its own copies that
   come back after the reset, and one key can leave a ring port twice.
@@ -339,13 +345,19 @@ reason. None of them makes `make test` fail.
   Those of the crossings and of the GMII sender start only with the reset
   seen high. The node testbench releases its resets 100 ps after the edge,
   so its one-edge transmit resets (`tx_reset_one_edge`) do not meet this.
-- A cut-through copy whose bit is found set by an earlier copy of the same
-  key that still waits for the MAC's verdict on the same port is discarded
-  at its decision, because only store-and-forward copies wait under the
-  hold rule. If the earlier copy then ends bad, neither leaves that port.
-  Only a second copy of one frame from the same ring port within about
-  0.9 us (90 us at 10 Mb/s) meets this. No test sends one, and the case
-  was found by reasoning, not by a run.
+- A store-and-forward copy keeps its forwarded bit when the MAC ends it
+  bad (a port disable in mid-frame or a transmit reset), as the
+  specification states (Duplicate discard, When a bit is set). A later copy
+  of the same frame to that port, for example from the twin RedBox over the
+  interlink, is then discarded, and no whole copy leaves the port. Only
+  cut-through copies get the MAC's verdict. Found by reasoning, not by a
+  run.
+- A PORT_CTRL write that disables a ring port may also change its speed.
+  The sender reads the enable and the speed through one synchronizer, and
+  it no longer reads the enable in the last data byte and the FCS, so a
+  write that reaches it there sends the rest of the copy at the new speed
+  while the verdict is good and the forwarded bit stays set. Found by
+  reasoning, not by a run.
 - The verdict of a cut-through copy whose last FCS byte leaves just before
   a transmit reset crosses on a pulse synchronizer of its own. If that
   crossing is taken down a core cycle after another one of the same MAC,
@@ -373,9 +385,9 @@ reason. None of them makes `make test` fail.
   0.02 ns when both crossing shifts sit at their limits of plus or minus
   0.15 ns and the port clocks are 100 ppm off (specification, Ingress
   timestamp error). In the layout of `make pnr` the egress start shift and
-  the ingress SFD shift of a ring-to-ring pair differ by at most 0.129 ns
-  (B to A at WC, latest egress start against earliest ingress SFD), which
-  leaves about 0.19 ns. The residence runs simulate the RTL, whose clocks
+  the ingress SFD shift of a ring-to-ring pair differ by at most 0.121 ns
+  (B to A at WC, latest ingress SFD against earliest egress start), which
+  leaves about 0.20 ns. The residence runs simulate the RTL, whose clocks
   have no trees, so no run measures the shifts.
 - The units of `bnt_node` laid out alone (`make pnr-units`) were last run
   before this release's RTL changes. The whole-node layout is the sign-off
@@ -385,7 +397,8 @@ reason. None of them makes `make test` fail.
   two-state start at plain pace, about 50 times slower than the run from
   unknown registers. `make gate` has not run in one call. On this
   release's RTL only `danh_x` ran (`make gate-netlist gate-danh_x` on
-  3d3426d, passed in 42 s of simulation after 85 s of synthesis).
+  8d10c2f, passed in 303 s of simulation after 240 s of synthesis, beside
+  the mutant run).
 - `make equiv` and `make model` were not run in full since this release's
   RTL changes. Each new equivalence proof of the previous release (M56, M65,
   M67, M71, M73, M77, M95, M97, M102) passed when run alone, and on this
