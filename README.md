@@ -157,6 +157,7 @@ a machine shared with other jobs unless the row says otherwise.
 | 8a8744a | 8 | 147 tests, 14 formal tasks, no mutant row, nothing else running | 1,010 s |
 | b0a5804 | 8 | 147 tests, 14 formal tasks, no mutant row, nothing else running | 1,024 s |
 | f510767 | 8 | 150 tests, 14 formal tasks, no mutant row, nothing else running | 1,279 s |
+| 95087ec | 8 | 152 tests, 15 formal tasks, no mutant row, nothing else running | 1,386 s |
 
 When the mutant table changes, CI runs every row, and that case was not
 timed on 2 cores. The runs on 1fc0929 and 69dede4 took more than the 30
