@@ -560,6 +560,15 @@ package tb_env_pkg;
     tb_env env;
     pure virtual task run();
 
+    // TX_FRAMES, TX_BAD, TX_UNDERRUN and TX_TAIL_DROP of a port, then DUP_FWD_DISCARD
+    task automatic read_tx_counts(int port, output bit [31:0] counts[5]);
+      env.reg_read(port_counter(port, CNT_TX_FRAMES), counts[0]);
+      env.reg_read(port_counter(port, CNT_TX_BAD), counts[1]);
+      env.reg_read(port_counter(port, CNT_TX_UNDERRUN), counts[2]);
+      env.reg_read(port_counter(port, CNT_TX_TAIL_DROP), counts[3]);
+      env.reg_read(global_counter(0), counts[4]);
+    endtask
+
     // Waits at most limit_ps for tx_en of the port to rise, sampled on the falling edge as the
     // monitor does. Returns the rising edge that launched the first preamble byte, 0 for none.
     task automatic wait_tx_start(int port, longint limit_ps, output longint start_ps);

@@ -37,14 +37,6 @@ class test_cut_disable_clear extends tb_test;
     return get_sa(frame) == key_sa && get16(frame, 12) == 16'h892F && get16(frame, 16) == key_seq;
   endfunction
 
-  task automatic read_counts(int egress, output bit [31:0] counts[5]);
-    env.reg_read(port_counter(egress, CNT_TX_FRAMES), counts[0]);
-    env.reg_read(port_counter(egress, CNT_TX_BAD), counts[1]);
-    env.reg_read(port_counter(egress, CNT_TX_UNDERRUN), counts[2]);
-    env.reg_read(port_counter(egress, CNT_TX_TAIL_DROP), counts[3]);
-    env.reg_read(global_counter(0), counts[4]);  // DUP_FWD_DISCARD
-  endtask
-
   task automatic one_round(int egress, int round, int force_at);
     int ingress = egress == PORT_A ? PORT_B : PORT_A;
     bit [31:0] disabled = ALL_ENABLED & ~(32'h1 << egress);
@@ -78,7 +70,7 @@ class test_cut_disable_clear extends tb_test;
 
     // Predictions left by a failed round would block the queues of this one
     bnt_model_flush_expect();
-    read_counts(egress, cnt_before);
+    read_tx_counts(egress, cnt_before);
     start_index = env.phy[egress].out_log.size();
 
     sa = BASE_SA + 48'(rounds);
@@ -135,7 +127,7 @@ class test_cut_disable_clear extends tb_test;
     env.send_ring(ingress, second);
     env.phy[ingress].wait_idle();
     env.drain(20, 2);
-    read_counts(egress, cnt_after);
+    read_tx_counts(egress, cnt_after);
     foreach (delta[i]) delta[i] = int'(cnt_after[i] - cnt_before[i]);
 
     for (int i = start_index; i < env.phy[egress].out_log.size(); i++) begin

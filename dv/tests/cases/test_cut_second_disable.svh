@@ -61,14 +61,6 @@ class test_cut_second_disable extends tb_test;
     return {24'h0, 2'(env.gmii[PORT_B].speed), 2'(env.gmii[PORT_A].speed), 1'b0, enables};
   endfunction
 
-  task automatic read_counts(int egress, output bit [31:0] counts[5]);
-    env.reg_read(port_counter(egress, CNT_TX_FRAMES), counts[0]);
-    env.reg_read(port_counter(egress, CNT_TX_BAD), counts[1]);
-    env.reg_read(port_counter(egress, CNT_TX_UNDERRUN), counts[2]);
-    env.reg_read(port_counter(egress, CNT_TX_TAIL_DROP), counts[3]);
-    env.reg_read(global_counter(0), counts[4]);  // DUP_FWD_DISCARD
-  endtask
-
   function automatic int cycles_after(longint time_ps, longint from_ps);
     return int'(real'(time_ps - from_ps) / CORE_PERIOD_PS);
   endfunction
@@ -110,7 +102,7 @@ class test_cut_second_disable extends tb_test;
 
     // Predictions left by a failed round would block the queues of this one
     bnt_model_flush_expect();
-    read_counts(egress, counts_before);
+    read_tx_counts(egress, counts_before);
     rounds++;
 
     // Both frames queued back to back
@@ -162,7 +154,7 @@ class test_cut_second_disable extends tb_test;
       default: env.drain(1000, 60);
     endcase
     env.phy[egress].wait_out_closed();
-    read_counts(egress, counts_after);
+    read_tx_counts(egress, counts_after);
     foreach (delta[i]) delta[i] = int'(counts_after[i] - counts_before[i]);
 
     // What left the egress wire

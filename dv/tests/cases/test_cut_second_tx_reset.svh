@@ -25,20 +25,6 @@ class test_cut_second_tx_reset extends tb_test;
   // The interlink sink draws from tb_rand every cycle, so the rounds take a stream of their own
   tb_rand_stream draw = new(1);
 
-  task automatic read_counts(int egress, output bit [31:0] counts[5]);
-    env.reg_read(port_counter(egress, CNT_TX_FRAMES), counts[0]);
-    env.reg_read(port_counter(egress, CNT_TX_TAIL_DROP), counts[1]);
-    env.reg_read(port_counter(egress, CNT_TX_BAD), counts[2]);
-    env.reg_read(port_counter(egress, CNT_TX_UNDERRUN), counts[3]);
-    env.reg_read(global_counter(0), counts[4]);  // DUP_FWD_DISCARD
-  endtask
-
-  function automatic bit same_frame(bytes_t seen, bytes_t sent);
-    if (seen.size() != sent.size()) return 0;
-    foreach (seen[i]) if (seen[i] != sent[i]) return 0;
-    return 1;
-  endfunction
-
   // Returns just after the egress clock edge that launches the first preamble byte
   task automatic wait_copy_start(int port, int limit, output bit started);
     started = 0;
@@ -102,7 +88,7 @@ class test_cut_second_tx_reset extends tb_test;
 
     // Predictions left by a failed round would block the queues of this one
     bnt_model_flush_expect();
-    read_counts(egress, counts_before);
+    read_tx_counts(egress, counts_before);
     rounds++;
     if (!group_rounds.exists(group)) group_rounds[group] = 0;
     group_rounds[group]++;
@@ -154,7 +140,7 @@ class test_cut_second_tx_reset extends tb_test;
     env.phy[ingress].gap_bytes = 12;
     env.drain(edges_per_byte == 1 ? 10 : 25, 2);
     repeat (QUIET_CYCLES) @(posedge env.core.clk);
-    read_counts(egress, counts_after);
+    read_tx_counts(egress, counts_after);
     foreach (delta[i]) delta[i] = int'(counts_after[i] - counts_before[i]);
 
     // CLASSIFY
@@ -163,8 +149,8 @@ class test_cut_second_tx_reset extends tb_test;
       bytes_t seen = env.phy[egress].out_log[i];
       if (!is_hsr_key(seen, SOURCE, key_seq)) continue;
       if (env.phy[egress].bad_log[i]) bad_copies++;
-      else if (same_frame(seen, first.bytes)) first_good++;
-      else if (same_frame(seen, second.bytes)) second_good++;
+      else if (same_or_prefix(seen, first.bytes, 0)) first_good++;
+      else if (same_or_prefix(seen, second.bytes, 0)) second_good++;
       else other++;
     end
     whole = first_good != 0;
@@ -207,11 +193,11 @@ class test_cut_second_tx_reset extends tb_test;
       problems = {problems, $sformatf(", the second frame left %0d times, expected once",
                                       second_good)};
     end
-    if (delta[0] != 1 || delta[1] != (whole ? 0 : 1) || delta[2] != 0 || delta[3] != 0 ||
+    if (delta[0] != 1 || delta[3] != (whole ? 0 : 1) || delta[1] != 0 || delta[2] != 0 ||
         delta[4] != (whole ? 1 : 0))
       problems = {problems, $sformatf(
                   ", TX_FRAMES +%0d TX_TAIL_DROP +%0d TX_BAD +%0d TX_UNDERRUN +%0d DUP_FWD_DISCARD +%0d (expected +1 +%0d +0 +0 +%0d)",
-                  delta[0], delta[1], delta[2], delta[3], delta[4], whole ? 0 : 1, whole ? 1 : 0)};
+                  delta[0], delta[3], delta[1], delta[2], delta[4], whole ? 0 : 1, whole ? 1 : 0)};
 
     what = $sformatf("%s, gap %0d, reset %0d edges before the end of a %0d-byte copy, %0d core cycles after the second SFD (%0s word 2), seq %0d",
                      group, gap, lead, first_len + 4, cycles,
